@@ -883,11 +883,15 @@ A request made while the link is in L1 first takes the link out of L1.
 
 PME_Turn_Off is a posted request. It leaves after every TLP of every memory write whose B response was
 given before the APB write of ``PME_CTRL.TURN_OFF`` completed, however long the endpoint withholds posted
-credits. The port waits for a link cycle in which no outbound TLP of any class is queued or being sent on
-its link side, then holds every other TLP back and sends the message once it has a posted header credit.
-There is no limit on the wait: an outbound path that never drains (posted credits withheld for ever, or
-a stream of new requests) keeps the message waiting, and software's own timeout covers that case. The
-order of the message and requests accepted after the write to ``PME_CTRL.TURN_OFF`` is free.
+credits, and it waits for nothing else. When the request reaches the link side, the port records the end
+of its outbound posted queue. The message is sent once every posted TLP up to that point has been handed
+to the data link layer and the port holds a posted header credit. Non-posted requests, completions and
+every request accepted after the write do not hold it, and their order against the message is free.
+
+With ``phy_tx_ready_i`` high and no replay under way, the first beat of PME_Turn_Off is on ``phy_tx`` at
+most 128 link cycles after the latest of three events: the APB write completing, the last beat on
+``phy_tx`` of the last posted TLP it waits for, and the receipt of the UpdateFC (or InitFC) that gives
+the posted header credit it needs. A steady stream of later requests does not stretch this bound.
 
 After PME_Turn_Off has been sent, the port waits ``PME_CTRL.TO_TIMEOUT`` x 100 microseconds for the
 PME_TO_Ack. A value of 0 (the reset value) selects 10 ms. The time is counted in link cycles, 50,000 to
