@@ -602,7 +602,7 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``pm``
      - ``onx_pm``
      - 2,909
-     - Routed with no DRC violation (3,405 cells in this run). WC setup +461.9, WC hold +28.8, BC setup +592.0, BC hold +17.6, but the check fails on two unconstrained endpoints, the first stage of the always-on pin synchronizer behind asynchronous inputs
+     - Routed with no DRC violation (3,405 cells in this run). WC setup +461.9, WC hold +28.8, BC setup +592.0, BC hold +17.6, but the check fails on two unconstrained endpoints, the first stage of the always-on pin synchronizer behind asynchronous inputs. The SDC now bounds both, as OpenSTA shows after synthesis, and the piece has not been laid out again
    * - ``fc``
      - ``onx_fc``
      - 4,987
@@ -676,13 +676,35 @@ its clocks. Each timing exception carries its reason as a ``-comment``.
      - Resets, and a unit's reset-seen inputs, are asserted asynchronously and released through reset
        synchronizers.
    * - asynchronous input
-     - CLKREQ# and WAKE# are board signals that go straight to a synchronizer.
+     - CLKREQ# and WAKE# are board signals that go straight to a synchronizer. The path from either pin
+       to the synchronizer's first flop has a maximum delay of one always-on period, 20,000 ps with the
+       board's 30% included. The path from CLKREQ# to the asynchronous reset of the stage that catches a
+       short high on the line is false.
    * - unrelated clocks
      - The three clocks are unrelated, so a path from one domain to another is false unless it ends in a
        crossing wrapper.
    * - crossing wrapper
      - A path into the first flop of a synchronizer, the word of an ``onx_cfg_sync`` or the read register
        of a two-clock RAM built from flops is bounded by the shorter of the two periods instead.
+
+The SDC counts the crossing wrappers in the hierarchy that synthesis elaborated, not by instance name,
+and bounds the paths into the registers of each one listed below. A wrapper that is still in the netlist
+but has none of its registers stops the SDC with an error that names it, so ``make pnr`` and ``make sta``
+fail instead of leaving the crossing unbounded. A wrapper that synthesis removed whole is counted as
+removed. The SDC prints the counts, and ``make sta`` lists the bounded paths as the ``path delay`` group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Wrapper
+     - Bounded registers
+   * - ``onx_sync``
+     - ``stage_q``, every stage but the last, which synthesis names ``q_o``
+   * - ``onx_cfg_sync``
+     - ``dst_data_q``, or ``dst_data_o`` as synthesis names it
+   * - ``onx_ram_2c`` with two clocks, built from flops
+     - ``rdata_q``, or ``rdata_o`` as synthesis names it
 
 ``syn/pnr_check.py`` then reads the flow's reports and fails on a missing report or section and on any line
 of the sign-off report it cannot read. It requires every signal net to be routed, no violation left by the

@@ -95,26 +95,171 @@ if {[llength $resets] > 0} {
   set_false_path -comment "asynchronous reset" -from $resets
 }
 
-# CLKREQ# and WAKE# are board signals, asynchronous to every clock, and go straight to a synchronizer
+# A crossing wrapper bounds the path into the first flop of an onx_sync (a single bit, or a gray-coded
+# FIFO pointer that must not skew by more than one step), the destination word of an onx_cfg_sync and
+# the read register of a two-clock RAM built from flops (both written well before the synchronized
+# handshake or pointer that lets them be read). The wrappers are counted in the hierarchy that synthesis
+# elaborated, and each one must still have the registers its bound ends on, so that renaming such a
+# register stops the run instead of leaving the crossing unbounded. A wrapper that synthesis removed
+# whole has nothing to bound. A two-clock RAM built from macros keeps its crossing inside the macros, and
+# the one inside onx_ram_1r1w has a single clock, so neither is counted.
+set crossing_registers [dict create \
+  onx_sync {stage_q} \
+  onx_cfg_sync {dst_data_q dst_data_o} \
+  onx_ram_2c {rdata_q rdata_o}]
+
+if {[info exists ::env(RESULTS_DIR)]} {
+  set synth_results $::env(RESULTS_DIR)
+} elseif {[info exists ::env(ONX_SYNTH)]} {
+  set synth_results $::env(ONX_SYNTH)/results/asap7/[current_design]/base
+} else {
+  error "no synthesis results folder (RESULTS_DIR or ONX_SYNTH) to count the crossing wrappers in"
+}
+set hierarchy $synth_results/1_1_yosys_canonicalize.rtlil
+if {![file readable $hierarchy]} {
+  error "no elaborated hierarchy $hierarchy to count the crossing wrappers in"
+}
+
+# cells of each elaborated module, as pairs of type and instance name
+set modules [dict create]
+set handle [open $hierarchy]
+while {[gets $handle line] >= 0} {
+  if {[string match {module \\*} $line]} {
+    set module [string range [lindex [split $line] 1] 1 end]
+    dict set modules $module {}
+  } elseif {[string match {  cell \\*} $line]} {
+    lassign [split [string trim $line]] - type name
+    dict lappend modules $module [string range $type 1 end] [string range $name 1 end]
+  }
+}
+close $handle
+
+# An elaborated module is named after an instance, as in onx_sync$onx_pm.u_pin_sync, so the kind of
+# wrapper is the name up to the dollar sign.
+proc crossing_wrappers {modules module path parent} {
+  set kind [lindex [split $module {$}] 0]
+  set cells [dict get $modules $module]
+  set found {}
+  if {[dict exists $::crossing_registers $kind]} {
+    set macro 0
+    foreach {type name} $cells {
+      if {[string match onx_ram_macro_rf* $type]} {
+        set macro 1
+      }
+    }
+    if {$kind ne "onx_ram_2c" || !($macro || $parent eq "onx_ram_1r1w")} {
+      lappend found $kind $path
+    }
+  }
+  foreach {type name} $cells {
+    if {[dict exists $modules $type]} {
+      lappend found {*}[crossing_wrappers $modules $type [expr {$path eq "" ? $name : "$path.$name"}] $kind]
+    }
+  }
+  return $found
+}
+
+if {![dict exists $modules [current_design]]} {
+  error "top module [current_design] is missing from the elaborated hierarchy $hierarchy"
+}
+set wrappers [crossing_wrappers $modules [current_design] "" ""]
+
+# Data pins of the registers by RTL name, without the set and reset pins that all_registers also lists.
+# Synthesis keeps each unit as a module and flattens the rest, so a unit boundary is a slash and any
+# other level a dot, and a flop's name ends in its bit and cell type.
+set reset_pins [dict create]
+foreach pin [all_registers -async_pins] {
+  dict set reset_pins [get_full_name $pin] 1
+}
+set registers [dict create]
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  if {[dict exists $reset_pins $name]} {
+    continue
+  }
+  set register [string map {/ . \\ {}} [string range $name 0 [expr {[string last / $name] - 1}]]]
+  regsub {\$.*$} $register {} register
+  regsub {(\[[0-9]+\])+$} $register {} register
+  dict lappend registers $register $pin
+}
+
+set crossing [dict create]
+set counts [dict create]
+set unmatched {}
+foreach {kind path} $wrappers {
+  dict incr counts $kind
+  set pins {}
+  foreach register [dict get $crossing_registers $kind] {
+    if {[dict exists $registers $path.$register]} {
+      lappend pins {*}[dict get $registers $path.$register]
+    }
+  }
+  if {[llength $pins] == 0} {
+    lappend unmatched $kind $path
+  }
+  foreach pin $pins {
+    dict set crossing [get_full_name $pin] 1
+  }
+}
+
+# a wrapper without its registers was either removed whole or has had them renamed
+set removed 0
+set missing {}
+if {[llength $unmatched] > 0} {
+  set holders [dict create]
+  foreach register [dict keys $registers] {
+    set parts [split $register .]
+    for {set level 1} {$level < [llength $parts]} {incr level} {
+      dict set holders [join [lrange $parts 0 [expr {$level - 1}]] .] 1
+    }
+  }
+  foreach {kind path} $unmatched {
+    if {[dict exists $holders $path]} {
+      lappend missing "$kind $path ([join [dict get $crossing_registers $kind] { or }])"
+    } else {
+      incr removed
+    }
+  }
+}
+if {[llength $missing] > 0} {
+  error "[llength $missing] crossing wrappers have no register for their bound:\
+    [join [lrange $missing 0 9] {, }][expr {[llength $missing] > 10 ? " and more" : ""}]"
+}
+set summary {}
+foreach kind [dict keys $crossing_registers] {
+  lappend summary "[expr {[dict exists $counts $kind] ? [dict get $counts $kind] : 0}] $kind"
+}
+puts "crossing wrappers: [join $summary {, }], $removed removed by synthesis,\
+  [dict size $crossing] register pins bounded"
+
+# CLKREQ# and WAKE# are board signals asynchronous to every clock, so their path into the pin synchronizer
+# is bounded by one always-on period, the board's share included, instead of a clocked check.
 set board [get_ports -quiet {clkreq_n_i wake_n_i}]
 if {[llength $board] > 0} {
-  set_false_path -comment "asynchronous input" -from $board
+  set board_ends {}
+  set board_resets {}
+  foreach pin [get_fanout -from $board -endpoints_only -flat] {
+    if {[dict exists $crossing [get_full_name $pin]]} {
+      lappend board_ends $pin
+    } elseif {[dict exists $reset_pins [get_full_name $pin]]} {
+      lappend board_resets $pin
+    }
+  }
+  if {[llength $board_ends] > 0} {
+    set_max_delay -ignore_clock_latency [dict get $periods aon] -comment "asynchronous input" \
+      -from $board -to $board_ends
+  }
+
+  # a high CLKREQ# also resets the stage that catches a short high, asynchronously
+  if {[llength $board_resets] > 0} {
+    set_false_path -comment "asynchronous input" -from $board -to $board_resets
+  }
 }
 
 # The three clocks are unrelated, so every path from one domain to another is false except where it ends
-# in a crossing wrapper. Those crossing paths get a max delay instead: the first flop of an onx_sync (a
-# single bit, or a gray-coded FIFO pointer that must not skew by more than one step), the destination
-# word of an onx_cfg_sync and the read register of a two-clock RAM built from flops (both written well
-# before the synchronized handshake or pointer that lets them be read). The bound is the shorter period
-# of the two clocks. set_clock_groups is not used because it would also drop the crossing bounds. Clocks
-# of one domain (a unit's gated link clock) are timed against each other.
-set crossing_pins [get_pins -quiet -hierarchical \
-  {*_sync.stage_q*/D *_sync.dst_data_q*/D *_sync.dst_data_o*/D *.u_ram.rdata_q*/D *.u_ram.rdata_o*/D}]
-set crossing [dict create]
-foreach pin $crossing_pins {
-  dict set crossing [get_full_name $pin] 1
-}
-
+# in a crossing wrapper, which gets a max delay of the shorter period of the two clocks instead.
+# set_clock_groups is not used because it would also drop the crossing bounds. Clocks of one domain (a
+# unit's gated link clock) are timed against each other.
 dict for {capture capture_domain} $clocks {
   set capture_period [dict get $periods $capture_domain]
   set ends {}
