@@ -30,9 +30,16 @@ proc logic_levels {path_end} {
   return [expr {max([llength [lsort -unique $cells]] - 1, 0)}]
 }
 
+# the crossing and board-pin bounds are timed in the path delay group, not in a clock's
+set groups [lmap clock [all_clocks] {get_name $clock}]
+if {"path delay" in [sta::path_group_names]
+    && [llength [find_timing_paths -path_group [list "path delay"] -path_delay max]] > 0} {
+  lappend groups "path delay"
+}
+
 set summary [open $reports/summary.txt w]
-foreach group [lmap clock [all_clocks] {get_name $clock}] {
-  set path_ends [find_timing_paths -path_group $group -path_delay max -group_path_count 10 \
+foreach group $groups {
+  set path_ends [find_timing_paths -path_group [list $group] -path_delay max -group_path_count 10 \
     -endpoint_path_count 1 -sort_by_slack]
   if {[llength $path_ends] == 0} {
     puts $summary "$group: no constrained path"
@@ -45,8 +52,8 @@ foreach group [lmap clock [all_clocks] {get_name $clock}] {
       [logic_levels $path_end] [get_full_name [get_property $path_end startpoint]] \
       [get_full_name [get_property $path_end endpoint]]]
   }
-  report_checks -path_group $group -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-    -fields {fanout capacitance slew} -digits 1 > $reports/$group.txt
+  report_checks -path_group [list $group] -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout capacitance slew} -digits 1 > $reports/[string map {" " _} $group].txt
 }
 close $summary
 
