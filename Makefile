@@ -5,13 +5,16 @@ export TMPDIR ?= /tmp
 
 TOP_F := rtl/onx.f
 VLT := rtl/onx.vlt
-LINT_BUILDS := \
-  "" \
-  "-GNUM_PORTS=1 -GNUM_TAGS=32 -GREPLAY_BYTES=2048 -GMAX_PAYLOAD_BYTES=128" \
-  "-GNUM_PORTS=3 -GNUM_TAGS=64 -GREPLAY_BYTES=16384 -GMAX_PAYLOAD_BYTES=256" \
-  "-GNUM_PORTS=4 -GNUM_TAGS=256 -GREPLAY_BYTES=8192 -GMAX_PAYLOAD_BYTES=256"
+NPROC := $(shell nproc)
 
-.PHONY: all lint elab test formal model mutants clean synth sta power activity coverage coverage-report gatesim \
+# the four builds that lint and elab check, which with the default take every parameter to both ends
+BUILD_1 :=
+BUILD_2 := -GNUM_PORTS=1 -GNUM_TAGS=32 -GREPLAY_BYTES=2048 -GMAX_PAYLOAD_BYTES=128
+BUILD_3 := -GNUM_PORTS=3 -GNUM_TAGS=64 -GREPLAY_BYTES=16384 -GMAX_PAYLOAD_BYTES=256
+BUILD_4 := -GNUM_PORTS=4 -GNUM_TAGS=256 -GREPLAY_BYTES=8192 -GMAX_PAYLOAD_BYTES=256
+BUILD_IDS := 1 2 3 4
+
+.PHONY: all ci lint elab test formal model mutants clean synth sta power activity coverage coverage-report gatesim \
   pnr pnr-piece
 
 # ASAP7 synthesis with the OpenROAD flow in FLOW_HOME, timing and power with OpenSTA, outside CI
@@ -99,22 +102,32 @@ pnr-piece:
 
 all: lint elab test
 
-lint:
-	@for params in $(LINT_BUILDS); do \
-	  echo "verilator --lint-only -Wall $$params"; \
-	  verilator --lint-only -Wall -Irtl/lib $(VLT) -F $(TOP_F) --top-module onx_top $$params || exit 1; \
-	  slang -q -Irtl/lib -F $(TOP_F) --top onx_top $$(echo $$params | sed 's/-G/-G /g') || exit 1; \
+# the CI test command, stage by stage with the time of each
+CI_STAGES := lint elab coverage formal mutants
+ci:
+	@for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); $(MAKE) --no-print-directory $$stage; status=$$?; \
+	  echo "stage $$stage: $$(( $$(date +%s) - start )) s, exit $$status"; \
+	  [ $$status -eq 0 ] || exit 1; \
 	done
+
+lint:
+	@$(MAKE) --no-print-directory -j$(NPROC) $(addprefix lint-,$(BUILD_IDS))
+
+lint-%:
+	@echo "verilator --lint-only -Wall $(BUILD_$*)"
+	@verilator --lint-only -Wall -Irtl/lib $(VLT) -F $(TOP_F) --top-module onx_top $(BUILD_$*)
+	@slang -q -Irtl/lib -F $(TOP_F) --top onx_top $(subst -G,-G ,$(BUILD_$*))
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	@index=0; for params in $(LINT_BUILDS); do \
-	  index=$$((index + 1)); log=$(BUILD)/elab/yosys_$$index.log; \
-	  echo "yosys elab $$params"; \
-	  yosys -q -l $$log -p "read_slang -DONX_NO_ASSERT --keep-hierarchy -Irtl/lib -F $(TOP_F) --top onx_top \
-	    $$(echo $$params | sed 's/-G/-G /g'); script syn/elab.ys" || exit 1; \
-	  $(PYTHON) syn/elab_check.py $$log || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j$(NPROC) $(addprefix elab-,$(BUILD_IDS))
+
+elab-%:
+	@echo "yosys elab $(BUILD_$*)"
+	@yosys -q -l $(BUILD)/elab/yosys_$*.log -p "read_slang -DONX_NO_ASSERT --keep-hierarchy -Irtl/lib -F $(TOP_F) \
+	  --top onx_top $(subst -G,-G ,$(BUILD_$*)); script syn/elab.ys"
+	@$(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys_$*.log
 
 # COVERAGE=1 builds every bench with line, branch and cover-point coverage and keeps each run's data
 # cocotb reads COVERAGE from the environment as its own switch, so the make variable stays out of it
@@ -139,12 +152,12 @@ coverage:
 FORMAL_PROOFS := fifo fc tag order pm async_fifo contain dll
 formal:
 	@mkdir -p $(BUILD)/formal
-	@status=0; for proof in $(FORMAL_PROOFS); do \
-	  echo "sby $$proof"; \
-	  sby -f --prefix $(BUILD)/formal/$$proof dv/formal/$$proof.sby > $(BUILD)/formal/$$proof.log 2>&1 \
-	    || { grep -E "DONE|summary: +failed" $(BUILD)/formal/$$proof.log; status=1; }; \
-	  grep -E "summary: (engine|successful|failed)|DONE" $(BUILD)/formal/$$proof.log | tail -3; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -j$(NPROC) -k $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	@sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; status=$$?; \
+	  echo "sby $*: $$(grep -E 'summary: (engine|successful|failed)|DONE' $(BUILD)/formal/$*.log | tail -1)"; \
+	  exit $$status
 
 model:
 	bash dv/model/run.sh

@@ -39,9 +39,28 @@ def read_filelist(path):
     return files
 
 
+def runner_for(public):
+    runner = get_runner("verilator")
+    if public is None:
+        return runner
+
+    # cocotb adds --public-flat-rw, which keeps every signal and nearly doubles the C++ of the top level.
+    # A bench that reaches few internal signals lists them in a configuration file instead.
+    commands = runner._build_command
+
+    def build_command():
+        steps = commands()
+        steps[0] = [word for word in steps[0] if word != "--public-flat-rw"]
+        return steps
+
+    runner._build_command = build_command
+    return runner
+
+
 def run(toplevel, test_module, sources, test_dir, build_name, parameters=None,
-        seed=1, extra_args=(), timeout_cycles=None, extra_env=None):
-    """Build (cached per build_name) and run one cocotb module with Verilator."""
+        seed=1, extra_args=(), extra_env=None, public=None):
+    """Build (cached per build_name) and run one cocotb module with Verilator. public names a Verilator
+    configuration file of the signals the bench reaches by name, in place of every signal."""
     args = VERILATOR_ARGS + list(extra_args)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     sources = list(sources)
@@ -59,9 +78,11 @@ def run(toplevel, test_module, sources, test_dir, build_name, parameters=None,
         data = COVERAGE_DATA / f"{build_name}_{modules}_{uuid.uuid4().hex[:12]}.dat"
         plusargs.append(f"+verilator+coverage+file+{data}")
 
+    if public is not None:
+        sources = [public] + sources
     build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = runner_for(public)
 
     # parallel test workers share a build: the first builds it under the lock, the rest reuse it
     digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), args)).encode())

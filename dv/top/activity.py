@@ -23,8 +23,8 @@ def simulate(module, tests, stop=""):
     run_dir = sim.BUILD / "activity" / "_".join([module] + tests + ([stop] if stop else []))
     (run_dir / "dump.saif").unlink(missing_ok=True)
     os.environ["WAVES"] = "1"
-    results = sim.run(test_top.toplevel(), module, test_top.sources(), run_dir, "activity_top", seed=1,
-                      extra_env=env, extra_args=["--trace-saif", "--trace-underscore"])
+    results = sim.run("onx_top", module, test_top.sources(), run_dir, "activity_top", seed=1,
+                      extra_env=env, extra_args=["--trace-saif", "--trace-underscore"], public=test_top.PUBLIC)
 
     # the activity of a failing or empty run is no measurement
     total, failed = get_results(results)

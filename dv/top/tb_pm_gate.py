@@ -82,8 +82,8 @@ class GateHarness(DmaHarness):
 
 def host_gate(dut, port):
     try:
-        return dut.g_port[port].u_port.u_gate_host_port.en_i
-    except (AttributeError, IndexError):
+        return dut[f"g_port[{port}]"].u_port.u_gate_host_port.en_i
+    except (AttributeError, IndexError, KeyError):
         return None
 
 

@@ -45,7 +45,7 @@ class GateRecorder:
         self.ports = ports
         self.closed = {(port, name): 0 for port in ports for name in LINK_GATES}
         self.cycles = 0
-        self.handles = [dut.g_port[port].u_port.link_gate for port in ports]
+        self.handles = [dut[f"g_port[{port}]"].u_port.link_gate for port in ports]
         self.running = False
 
     async def run(self):

@@ -12,20 +12,14 @@ for path in (ROOT / "dv" / "common", ROOT / "dv", TB, TOP):
 
 import sim  # noqa: E402
 
-from test_top import BUILDS, sources, toplevel  # noqa: E402
+from test_top import simulate  # noqa: E402
 
 
 def run(module, build="default", tests=None, seed=1):
-    params = BUILDS[build]
-    env = {"ONX_PARAMS": ",".join(f"{name}={value}" for name, value in params.items())}
-    if tests:
-        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests) + r")$"
     name = "_".join([module] + list(tests or []))
     run_dir = sim.BUILD / f"top_b_{build}" / f"run_{name}_{seed}"
     (run_dir / "bounds.txt").unlink(missing_ok=True)
-    results = sim.run(toplevel(), module, sources(), run_dir, f"top_b_{build}", parameters=params, seed=seed,
-                      extra_env=env)
-    return results
+    return simulate(module, build, run_dir, seed, tests)
 
 
 # open design faults, each handed to its owner with the test name and seed

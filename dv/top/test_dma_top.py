@@ -16,16 +16,9 @@ BUILDS = test_top.BUILDS
 
 
 def run(module, test, build="default", seed=1):
-    assert test_top.top_live(), "rtl/onx.f does not list port/onx_port.sv: the top level is not integrated yet"
-    params = BUILDS[build]
-    env = {"ONX_PARAMS": ",".join(f"{name}={value}" for name, value in params.items()),
-           "COCOTB_TEST_FILTER": rf"\.{test}$"}
     run_dir = sim.BUILD / f"top_b_{build}" / f"run_{test}_{seed}"
     (run_dir / "perf.txt").unlink(missing_ok=True)
-    sim.run(test_top.toplevel(), module, test_top.sources(), run_dir, f"top_b_{build}", parameters=params,
-            seed=seed, extra_env=env)
-
-
+    test_top.simulate(module, build, run_dir, seed, [test])
 
 
 def case(module, test, *marks):

@@ -7,11 +7,9 @@ TOP = Path(__file__).resolve().parent
 if str(TOP) not in sys.path:
     sys.path.insert(0, str(TOP))
 
-import test_top  # noqa: E402
 from test_top import run  # noqa: E402
 
-FOUR_PORTS = "ports4_mps256" if "ports4_mps256" in test_top.BUILDS else "ports4"
-test_top.BUILDS.setdefault(FOUR_PORTS, {"NUM_PORTS": 4})
+FOUR_PORTS = "ports4_mps256"
 
 APBMAP = ["test_reset_values", "test_access_types", "test_host_reset_alone", "test_port_ctrl_effects",
           "test_timer_registers", "test_msi_registers",

@@ -7,7 +7,7 @@ TOP = Path(__file__).resolve().parent
 if str(TOP) not in sys.path:
     sys.path.insert(0, str(TOP))
 
-from test_top import BUILDS, RANDOM_OPS, sim, sources, top_live, toplevel  # noqa: E402
+from test_top import sim, simulate  # noqa: E402
 
 CASES = {
     "tb_review": ["test_pme_turn_off_behind_withheld_credits", "test_completion_flood_late_and_crs",
@@ -21,13 +21,8 @@ XFAIL = {}
 
 def run(module, name, build="default", seed=1):
     # one folder per case, so cases of one module can run in parallel workers
-    assert top_live(), "rtl/onx.f does not list port/onx_port.sv: the top level is not integrated yet"
-    params = BUILDS[build]
-    env = {"ONX_PARAMS": ",".join(f"{key}={value}" for key, value in params.items()),
-           "ONX_RANDOM_OPS": str(RANDOM_OPS), "COCOTB_TEST_FILTER": rf"\.{name}$"}
     run_dir = sim.BUILD / f"top_b_{build}" / f"run_{module}_{name}_{seed}"
-    sim.run(toplevel(), module, sources(), run_dir, f"top_b_{build}", parameters=params, seed=seed,
-            extra_env=env)
+    simulate(module, build, run_dir, seed, [name])
 
 
 def cases():

@@ -23,37 +23,30 @@ BUILDS = {
 RANDOM_OPS = int(os.environ.get("ONX_RANDOM_OPS", "200"))
 
 
-def top_live():
-    filelist = sim.RTL / "onx.f"
-    return filelist.exists() and "port/onx_port.sv" in filelist.read_text()
+PUBLIC = TOP / "onx_top_public.vlt"
 
 
 def sources():
-    files = sim.read_filelist(sim.RTL / "onx.f")
-    wrapper = TB / "onx_tb.sv"
-    if wrapper.exists():
-        files.append(wrapper)
-    return files
+    return sim.read_filelist(sim.RTL / "onx.f")
 
 
-def toplevel():
-    return "onx_tb" if (TB / "onx_tb.sv").exists() else "onx_top"
-
-
-def run(module, build="default", tests=None, seed=1, extra_env=None):
-    assert top_live(), "rtl/onx.f does not list port/onx_port.sv: the top level is not integrated yet"
+def simulate(module, build, run_dir, seed=1, tests=None, extra_env=None, extra_args=()):
+    """One simulator run of a top-level module on a shared build."""
     params = BUILDS[build]
     env = {"ONX_PARAMS": ",".join(f"{name}={value}" for name, value in params.items()),
            "ONX_RANDOM_OPS": str(RANDOM_OPS)}
     if tests:
         env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests) + r")$"
-    if extra_env:
-        env.update(extra_env)
+    env.update(extra_env or {})
+    return sim.run("onx_top", module, sources(), run_dir, f"top_b_{build}", parameters=params, seed=seed,
+                   extra_env=env, extra_args=extra_args, public=PUBLIC)
+
+
+def run(module, build="default", tests=None, seed=1, extra_env=None):
     # cases of one module run side by side, so each keeps a folder and results file of its own
     cases = "_" + "_".join(tests) if tests else ""
     run_dir = sim.BUILD / f"top_b_{build}" / f"run_{module}{cases}_{seed}"
-    sim.run(toplevel(), module, sources(), run_dir, f"top_b_{build}", parameters=params, seed=seed,
-            extra_env=env)
+    return simulate(module, build, run_dir, seed, tests, extra_env)
 
 
 def test_mmio():
