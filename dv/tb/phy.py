@@ -1232,6 +1232,8 @@ class PhyModel:
 
         # link power management seen from the endpoint side
         self.on_tx_packet = []
+        # each offered transmit beat as (sampled outputs, taken)
+        self.on_tx_beat = []
         self.pm_log = []
         self.l1_stays = []
         self.l0s_requests = []
@@ -1404,6 +1406,13 @@ class PhyModel:
         self.ep_pm_dllp = types[kind]
         self.ep_pm = "draining"
 
+    def ep_cancel_l1(self):
+        """The endpoint gives up a power state request that got no answer."""
+        if self.ep_pm in ("draining", "requesting"):
+            self.dll.stop_pm_dllp()
+            self.ep_pm = "idle"
+            self.dll.block_tlps = False
+
     def ep_clkreq_wake(self):
         """The endpoint asks for the link back to L0 without a TLP to send."""
         self.ep_exit_request = True
@@ -1555,6 +1564,8 @@ class PhyModel:
             self._fail(f"transmit valid while the link is in {'L1' if self.state == L1 else 'L2'}")
         elif sig["phy_pm_req_o"] >= 2 and not sig["phy_tx_dllp_o"] and self.link_up:
             self._fail(f"TLP beat offered while phy_pm_req_o is {sig['phy_pm_req_o']}")
+        for callback in self.on_tx_beat:
+            callback(sig, bool(self.tx_ready))
         if not self.tx_ready:
             return
         nullify = sig.get("phy_tx_nullify_o", 0) if sig["phy_tx_eop_o"] and not sig["phy_tx_dllp_o"] else 0
