@@ -1,18 +1,21 @@
 import itertools
+import random
 
 import cocotb
-from cocotb.triggers import Timer
+from cocotb.triggers import SimTimeoutError, Timer, with_timeout
 from cocotbext.axi import AxiResp
+from cocotbext.pcie.core.dllp import DllpType
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 
 import ref_contain as rc
 import ref_model as rm
-from phy import MSG_PME_TURN_OFF, OnxTlp
-from scoreboard import now_ns
+from phy import HDR_MOD, MSG_PM_AS_NAK, MSG_PME_TO_ACK, MSG_PME_TURN_OFF, MSG_TYPES, ROUTE_LOCAL, OnxTlp, tlp_class
+from ref_pm import ASPM_NAK_HOLD_OFF, LINK_NS, PmModel
+from scoreboard import now_ns, request_bytes
 from tb_common import Harness
 from tb_contain_common import CreditHold, split_completions
 from tb_contain_common import start as contain_start
-from tb_pm_common import link_clock, pm_trace, wait_until
+from tb_pm_common import PinLog, configure_pm, link_clock, pm_trace, wait_until
 
 OKAY = AxiResp.OKAY
 SLVERR = AxiResp.SLVERR
@@ -26,6 +29,18 @@ CRS_CTRL = 0x014
 ERR_STATUS = 0x030
 ERR_COUNT = 0x058
 ERR_LOG_CODE = 0x038
+MESSAGE_NAMES = {MSG_PME_TURN_OFF: "PME_Turn_Off", MSG_PM_AS_NAK: "PM_Active_State_Nak",
+                 MSG_PME_TO_ACK: "PME_TO_Ack"}
+# link cycles the transmit path stays held once the ASPM L1 request is on phy_rx, and the wait for the
+# Nak after the release, which together stay inside the hold-off that follows a Nak
+NAK_OWED_CYCLES = 256
+NAK_WAIT_CYCLES = 1500
+TURN_OFF_BOUND_CYCLES = 128
+WRITE_ID = 0x10
+READ_ID = 0x40
+STREAM_LEAD_US = 2
+STREAM_CAP_US = 20
+STREAM_STOP_US = 40
 
 
 def is_turn_off(record):
@@ -377,3 +392,387 @@ async def test_rx_nullified_then_good(dut):
     assert len(bursts) == len(expected), f"{len(bursts)} bursts written for {len(expected)} writes"
     assert mem.read(base + 0x900, 64) != junk
     await harness.finish(allow_strays=True)
+
+
+def message_code(sig):
+    """Message code of a TLP whose first beat is offered on phy_tx, None for any other beat."""
+    if not sig["phy_tx_sop_o"] or sig["phy_tx_dllp_o"]:
+        return None
+    raw = sig["phy_tx_data_o"].to_bytes(16, "little")
+    try:
+        kind = TlpType((raw[4] >> 5, raw[4] & 0x1f))
+    except ValueError:
+        return None
+    return raw[11] if kind in MSG_TYPES else None
+
+
+def messages_sent(phy, first):
+    return [record for record in phy.tx_log[first:] if record.tlp.is_message()]
+
+
+def describe(records):
+    return ", ".join(f"{MESSAGE_NAMES.get(r.tlp.msg_code, hex(r.tlp.msg_code))} seq {r.seq} at {r.t_first:.0f} ns"
+                     for r in records) or "none"
+
+
+def requests_received(phy, kind):
+    return sum(1 for _, direction, dllp in phy.dllp_log if direction == "rx" and dllp.type == kind)
+
+
+async def turn_off_with_nak_owed(harness, pm, port, hold_at):
+    """One PME_Turn_Off held on phy_tx (before its first beat is taken, or after the first of its two
+    beats) while the endpoint asks for ASPM L1 and the port owes PM_Active_State_Nak. Returns the problems
+    found."""
+    phy = harness.phy(port)
+    clock = link_clock(harness)
+    what = f"PME_Turn_Off held {'before its first beat' if hold_at == 'first' else 'after its first beat'}"
+    first = len(phy.tx_log)
+    entries = phy.l1_entries
+    naks = phy.ep_pm_naks
+    offered = []
+    waiting = [None]
+    changed = []
+
+    def watch(sig, taken):
+        beat = tuple(sig[name] for name in ("phy_tx_data_o", "phy_tx_sop_o", "phy_tx_eop_o", "phy_tx_dllp_o",
+                                            "phy_tx_last_dws_o"))
+        if waiting[0] is not None and beat != waiting[0]:
+            changed.append(phy.now)
+        waiting[0] = None if taken else beat
+        if message_code(sig) == MSG_PME_TURN_OFF:
+            offered.append((phy.now, taken))
+            if taken and hold_at == "second":
+                phy.tx_stall_probability = 1.0
+
+    phy.on_tx_beat.append(watch)
+    if hold_at == "first":
+        phy.tx_stall_probability = 1.0
+    await harness.apb_write(rm.port_reg(port, PME_CTRL), 0x1)
+    pm.turn_off(port)
+    await wait_until(lambda: offered and (hold_at == "first" or offered[-1][1]), clock, 4000,
+                     f"{what}: its first beat offered on phy_tx")
+    await harness.env.cycles_link(16)
+    assert not any(is_turn_off(record) for record in phy.tx_log[first:]), f"{what}: sent whole while held"
+
+    # the request meets a TLP waiting
+    assert pm.aspm_l1_response(port, tlp_waiting=True) == "nak"
+    requests = requests_received(phy, DllpType.PM_ACT_ST_REQ_L1)
+    phy.ep_request_l1("aspm")
+    await wait_until(lambda: requests_received(phy, DllpType.PM_ACT_ST_REQ_L1) > requests, clock, 4000,
+                     f"{what}: PM_Active_State_Request_L1 on phy_rx")
+    await harness.env.cycles_link(NAK_OWED_CYCLES)
+    phy.tx_stall_probability = 0.0
+    phy.on_tx_beat.remove(watch)
+    released = now_ns()
+
+    # the endpoint stops asking before the hold-off ends, so a later Nak answers no new request
+    try:
+        await wait_until(lambda: phy.ep_pm_naks > naks, clock, NAK_WAIT_CYCLES, "PM_Active_State_Nak")
+    except AssertionError:
+        phy.ep_cancel_l1()
+    await wait_until(lambda: any(is_turn_off(record) for record in phy.tx_log[first:]), clock, 4000,
+                     f"{what}: PME_Turn_Off on phy_tx after the release")
+    await Timer(2, "us")
+
+    sent = messages_sent(phy, first)
+    turn_offs = [record for record in sent if record.tlp.msg_code == MSG_PME_TURN_OFF]
+    nak_records = [record for record in sent if record.tlp.msg_code == MSG_PM_AS_NAK]
+    problems = []
+    if len(turn_offs) != 1 or len(nak_records) != 1:
+        problems.append(f"{what}, transmit path released at {released:.0f} ns: {len(turn_offs)} PME_Turn_Off and "
+                        f"{len(nak_records)} PM_Active_State_Nak on phy_tx, expected one each ({describe(sent)})")
+    codes = [record.tlp.msg_code for record in sent]
+    twice = sorted({code for code in codes if codes.count(code) > 1} - {MSG_PME_TURN_OFF})
+    if twice:
+        problems.append(f"{what}: messages {[hex(code) for code in twice]} sent more than once")
+    for record in nak_records:
+        tlp = record.tlp
+        if tlp.routing != ROUTE_LOCAL or tlp.requester_id != harness.model.requester_id(port):
+            problems.append(f"{what}: PM_Active_State_Nak with routing {tlp.routing}, requester {tlp.requester_id}")
+    if phy.ep_pm_naks - naks != len(nak_records):
+        problems.append(f"{what}: the endpoint took {phy.ep_pm_naks - naks} PM_Active_State_Nak")
+    if changed:
+        problems.append(f"{what}: an offered beat changed before it was taken, at {changed[0]:.0f} ns")
+    if phy.l1_entries != entries:
+        problems.append(f"{what}: L1 entered after a request the port had to reject")
+    harness.log.info("%s: offered %d times before it was taken, messages %s", what,
+                     sum(1 for _, taken in offered if not taken), describe(sent))
+    return problems
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_turn_off_with_nak_owed(dut):
+    """The PHY holds phy_tx_ready low while a PME_Turn_Off is offered, before its first beat is taken and
+    again after it, and the endpoint asks for ASPM L1 meanwhile. After the release exactly one PME_Turn_Off
+    and one PM_Active_State_Nak reach the endpoint each time."""
+    harness = Harness(dut)
+    await harness.start()
+    pm = PmModel(harness.model)
+    port = harness.ports[0]
+    await configure_pm(harness, port, aspm=2, l1ss=0, l1_idle=32)
+    await Timer(1, "us")
+    problems = []
+    for hold_at in ("first", "second"):
+        problems += await turn_off_with_nak_owed(harness, pm, port, hold_at)
+        await poll_to_ack(harness, port)
+        # past the hold-off of the last PM_Active_State_Nak
+        await Timer(ASPM_NAK_HOLD_OFF * LINK_NS, "ns")
+    assert not problems, "\n  ".join(problems)
+    await configure_pm(harness, port, aspm=0)
+    await harness.finish(allow_strays=True)
+
+
+class RequestStream:
+    """MMIO writes to fresh addresses in the lower half of a BAR and reads of the upper half, which nothing
+    writes, from several AXI IDs at once until stopped."""
+
+    def __init__(self, harness, axi, region, writers=6, readers=3):
+        self.harness = harness
+        self.axi = axi
+        self.region = region
+        self.rng = random.Random(harness.rng.random())
+        self.running = True
+        self.write_limit = len(region) // 2
+        self.next_write = 0
+        self.writes = []
+        self.reads = []
+        self.exhausted = False
+        self.tasks = [cocotb.start_soon(self._writer(WRITE_ID + index)) for index in range(writers)]
+        self.tasks += [cocotb.start_soon(self._reader(READ_ID + index)) for index in range(readers)]
+
+    async def _writer(self, ident):
+        while self.running:
+            length = self.rng.choice((64, 128, 256, 512))
+            # one AXI burst each, so B responses map to writes one to one
+            if self.next_write % 4096 + length > 4096:
+                self.next_write += 4096 - self.next_write % 4096
+            if self.next_write + length > self.write_limit:
+                self.exhausted = True
+                return
+            write = {"offset": self.next_write, "payload": self.rng.randbytes(length), "id": ident, "resp": None}
+            self.next_write += length
+            self.writes.append(write)
+            write["resp"] = (await self.harness.write(self.axi + write["offset"], write["payload"], awid=ident)).resp
+
+    async def _reader(self, ident):
+        while self.running:
+            length = self.rng.choice((64, 256, 512))
+            offset = self.write_limit + 64 * self.rng.randrange((len(self.region) - self.write_limit - length) // 64)
+            read = {"offset": offset, "length": length, "id": ident, "resp": None, "data": None}
+            self.reads.append(read)
+            result = await self.harness.read(self.axi + offset, length, arid=ident)
+            read["resp"], read["data"] = result.resp, bytes(result.data)
+
+    async def stop(self, timeout_us):
+        self.running = False
+        for task in self.tasks:
+            try:
+                await with_timeout(task, timeout_us, "us")
+            except SimTimeoutError:
+                pass
+
+    def unanswered(self):
+        return [request for request in self.writes + self.reads if request["resp"] is None]
+
+
+def b_times(harness, stream, axi, since):
+    """Time of the B handshake of each write of the stream, by its offset."""
+    events = harness.sb.axi.events
+    times = {}
+    for ident in {write["id"] for write in stream.writes}:
+        addresses = [event.address - axi for event in events
+                     if event.channel == "aw" and event.ident == ident and event.time >= since]
+        responses = [event.time for event in events
+                     if event.channel == "b" and event.ident == ident and event.time >= since]
+        times.update(zip(addresses, responses))
+    return times
+
+
+def write_tlps(phy, pcie, write):
+    """Positions in phy.tx_log of the MWr TLPs of one write, and whether they cover all its bytes."""
+    low = pcie + write["offset"]
+    high = low + len(write["payload"])
+    positions = []
+    covered = set()
+    for position, record in enumerate(phy.tx_log):
+        tlp = record.tlp
+        if tlp.fmt_type in rm.MEM_WRITE_TYPES and low <= tlp.address < high:
+            positions.append(position)
+            covered.update(request_bytes(tlp))
+    return positions, covered == set(range(low, high))
+
+
+def posted_header_limits(phy):
+    """(time the port took the DLLP, cumulative posted header credit limit) for every InitFC1 and UpdateFC
+    of posted credits the endpoint sent since link up, with None for infinite credits."""
+    limits = []
+    total = None
+    last = None
+    for time, direction, dllp in phy.dllp_log:
+        if direction != "rx":
+            continue
+        if dllp.type == DllpType.INIT_FC1_P and last is None:
+            total = last = dllp.hdr_fc
+            limits.append((time + LINK_NS, total or None))
+        elif dllp.type == DllpType.UPDATE_FC_P and last is not None and total:
+            total += (dllp.hdr_fc - last) % HDR_MOD
+            last = dllp.hdr_fc
+            limits.append((time + LINK_NS, total))
+    return limits
+
+
+def credit_time(phy, needed):
+    """When the port received the posted header credit limit that covers the needed-th posted TLP."""
+    for time, total in posted_header_limits(phy):
+        if total is None or total >= needed:
+            return time
+    return None
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_pme_turn_off_in_request_stream(dut):
+    """Software requests PME_Turn_Off in the middle of a stream of MMIO writes and reads that keeps the port's
+    outbound path busy. The message follows every write whose B came before the request and leaves within
+    128 link cycles of the latest of the request, the last of those writes' TLPs and the posted header credit
+    it needs, whatever the stream does meanwhile."""
+    harness = Harness(dut, bar_size=1 << 20)
+    await harness.start()
+    port = harness.ports[0]
+    phy = harness.phy(port)
+    clock = link_clock(harness)
+    # slightly above the wire rate, so the PHY model never lowers phy_tx_ready_i for rate
+    phy.set_link_rate(throttle=1.1)
+    axi, _, bar = await harness.target(port)
+    pcie = bar_base(harness, port, bar)
+    region = harness.region(port, bar)
+    ready = PinLog(dut.phy_tx_ready_i, clock)
+    replays = []
+    logged = [len(phy.tx_log)]
+
+    def on_packet(packet):
+        if packet.kind == "tlp":
+            if packet.nullified or len(phy.tx_log) == logged[0]:
+                replays.append((packet.t_first, packet.seq))
+            logged[0] = len(phy.tx_log)
+
+    phy.on_tx_packet.append(on_packet)
+
+    # stream, then the request in its middle
+    start = now_ns()
+    stream = RequestStream(harness, axi, region)
+    await Timer(STREAM_LEAD_US, "us")
+    first = len(phy.tx_log)
+    await harness.apb_write(rm.port_reg(port, PME_CTRL), 0x1)
+    await harness.host_cycles(2)
+    request = [event for event in harness.sb.axi.events if event.channel == "apb" and event.last
+               and event.address == rm.port_reg(port, PME_CTRL)][-1]
+    requested = request.time
+    responses = b_times(harness, stream, axi, start)
+    before = [write for write in stream.writes if responses.get(write["offset"], requested) < requested]
+    assert before, "stimulus: no write had its B before the PME_Turn_Off request"
+
+    def turn_off_position():
+        for position in range(first, len(phy.tx_log)):
+            if is_turn_off(phy.tx_log[position]):
+                return position
+        return None
+
+    def waited_for():
+        """(time of the last beat of the last TLP of the earlier writes, position of that TLP), None while
+        some of them are still to be sent."""
+        last = None
+        for write in before:
+            positions, whole = write_tlps(phy, pcie, write)
+            if not whole:
+                return None
+            last = positions[-1] if last is None else max(last, positions[-1])
+        return phy.tx_log[last].t_last, last
+
+    def bound_events(last):
+        credit = credit_time(phy, posted_rank(last[1]) + 1)
+        if credit is None:
+            return None
+        # the APB write completes on the host clock and is counted from the next link edge
+        return {"the APB write": requested + LINK_NS, "the last posted TLP": last[0],
+                "the posted header credit": credit}
+
+    def posted_rank(position):
+        return sum(1 for record in phy.tx_log[:position + 1] if tlp_class(record.tlp) == "P")
+
+    # keep the stream going until the message is sent or the bound is past by a margin
+    bound_ns = TURN_OFF_BOUND_CYCLES * LINK_NS
+    events = None
+    while turn_off_position() is None and now_ns() < requested + STREAM_CAP_US * 1000:
+        await harness.env.cycles_link(32)
+        if events is None:
+            last = waited_for()
+            if last is not None:
+                events = bound_events(last)
+        if events is not None and now_ns() > max(events.values()) + bound_ns + 1000:
+            break
+    stopped = now_ns()
+    position = turn_off_position()
+    sent_in_stream = position is not None
+    writes_behind = sum(1 for record in phy.tx_log[first:position] if record.tlp.fmt_type in rm.MEM_WRITE_TYPES)
+    await stream.stop(STREAM_STOP_US)
+    assert not stream.exhausted, "stimulus: the stream ran out of fresh write addresses"
+    if position is None:
+        await wait_until(lambda: turn_off_position() is not None, clock, 40000,
+                         f"PME_Turn_Off on phy_tx after the stream stopped\n  {pm_trace(phy)}")
+        position = turn_off_position()
+    turn_off = phy.tx_log[position]
+    await Timer(2, "us")
+
+    problems = []
+
+    # every request answered, with its own data
+    missing = stream.unanswered()
+    if missing:
+        problems.append(f"{len(missing)} of {len(stream.writes) + len(stream.reads)} requests unanswered "
+                        f"{STREAM_STOP_US} us after the stream stopped, the first {missing[0]}")
+    wrong = [write["offset"] for write in stream.writes if write["resp"] is not None and (write["resp"] != OKAY or
+             bytes(region[write["offset"]:write["offset"] + len(write["payload"])]) != write["payload"])]
+    wrong += [read["offset"] for read in stream.reads if read["resp"] is not None and
+              (read["resp"] != OKAY or read["data"] != bytes(region[read["offset"]:read["offset"] + read["length"]]))]
+    if wrong:
+        problems.append(f"{len(wrong)} requests answered with an error or other data, the first at {wrong[0]:#x}")
+
+    # (a) the order
+    late = []
+    for write in before:
+        positions, whole = write_tlps(phy, pcie, write)
+        if not whole or positions[-1] > position:
+            late.append(write["offset"])
+    if late:
+        problems.append(f"{len(late)} of {len(before)} writes whose B came before the PME_Turn_Off request at "
+                        f"{requested:.0f} ns have TLPs after it (first at offset {late[0]:#x}), PME_Turn_Off at "
+                        f"{turn_off.t_first:.0f} ns")
+
+    # (b) the bound, which holds with phy_tx_ready_i high and no replay
+    if events is None:
+        last = waited_for()
+        assert last is not None and not late, "\n  ".join(problems)
+        events = bound_events(last)
+        assert events is not None, "PME_Turn_Off sent without the posted header credit it needs"
+    latest_name, latest = max(events.items(), key=lambda item: item[1])
+    held = [time for time, value in ready.changes if not value >> port & 1 and start <= time <= turn_off.t_first]
+    assert not held, f"stimulus: phy_tx_ready_i low at {held[0]:.0f} ns, before PME_Turn_Off"
+    replayed = [(time, seq) for time, seq in replays if time <= turn_off.t_first]
+    assert not replayed, f"stimulus: TLP seq {replayed[0][1]} replayed or nullified at {replayed[0][0]:.0f} ns"
+    cycles = (turn_off.t_first - latest) / LINK_NS
+    summary = ", ".join(f"{name} at {time:.0f} ns" for name, time in events.items())
+    harness.log.info("%d writes before the request and %d after, %d reads; %s; PME_Turn_Off first beat at %.0f ns, "
+                     "%.0f link cycles after %s, %d MWr sent between the request and it",
+                     len(before), len(stream.writes) - len(before), len(stream.reads), summary, turn_off.t_first,
+                     cycles, latest_name, writes_behind)
+    if not sent_in_stream:
+        problems.append(f"no PME_Turn_Off on phy_tx while the stream ran, up to {stopped:.0f} ns ({summary}, bound "
+                        f"{TURN_OFF_BOUND_CYCLES} link cycles); it left at {turn_off.t_first:.0f} ns once the stream "
+                        f"had stopped, {cycles:.0f} link cycles after {latest_name}")
+    elif cycles > TURN_OFF_BOUND_CYCLES:
+        problems.append(f"PME_Turn_Off first beat at {turn_off.t_first:.0f} ns, {cycles:.0f} link cycles after "
+                        f"{latest_name} ({summary}), bound {TURN_OFF_BOUND_CYCLES}")
+    assert not problems, "\n  ".join(problems)
+    await poll_to_ack(harness, port)
+    await harness.finish(allow_strays=True)
+

@@ -11,7 +11,8 @@ from test_top import BUILDS, RANDOM_OPS, sim, sources, top_live, toplevel  # noq
 
 CASES = {
     "tb_review": ["test_pme_turn_off_behind_withheld_credits", "test_completion_flood_late_and_crs",
-                  "test_rx_nullified_then_good"],
+                  "test_rx_nullified_then_good", "test_turn_off_with_nak_owed",
+                  "test_pme_turn_off_in_request_stream"],
     "tb_review_pm": ["test_l12_exit_at_stay_boundary", "test_l12_exit_times", "test_pme_to_ack_timeout"],
 }
 
