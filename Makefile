@@ -163,7 +163,7 @@ model:
 	bash dv/model/run.sh
 
 mutants:
-	bash dv/mutants/run.sh $(abspath $(BUILD))/mutants
+	MUTANT_BASE_BUILD=$(abspath $(BUILD)) bash dv/mutants/run.sh $(abspath $(BUILD))/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -11,7 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("ONX_RTL", ROOT / "rtl"))
 BUILD = Path(os.environ.get("ONX_BUILD", ROOT / "build"))
 COVERAGE = os.environ.get("ONX_COVERAGE", "0") != "0"
-COVERAGE_DATA = BUILD / "coverage_data"
+COVERAGE_DATA = Path(os.environ.get("ONX_COVERAGE_DATA", BUILD / "coverage_data"))
 
 VERILATOR_ARGS = [
     "--assert",
@@ -59,11 +59,13 @@ def runner_for(public):
 
 def run(toplevel, test_module, sources, test_dir, build_name, parameters=None,
         seed=1, extra_args=(), extra_env=None, public=None):
-    """Build (cached per build_name) and run one cocotb module with Verilator. public names a Verilator
-    configuration file of the signals the bench reaches by name, in place of every signal."""
+    """Build (cached per build_name) and run one cocotb module with Verilator. Without a test_dir the run
+    gets a folder of its own in the build. public names a Verilator configuration file of the signals the
+    bench reaches by name, in place of every signal."""
     args = VERILATOR_ARGS + list(extra_args)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     sources = list(sources)
+    modules = test_module if isinstance(test_module, str) else "+".join(test_module)
 
     # coverage builds keep their own object folder and write one data file per run
     if COVERAGE:
@@ -74,13 +76,14 @@ def run(toplevel, test_module, sources, test_dir, build_name, parameters=None,
         package = [] if any(Path(source).name == "onx_pkg.sv" for source in sources) else [RTL / "onx_pkg.sv"]
         sources = [cover / "onx_cover.vlt"] + package + sources + read_filelist(cover / "cover.f")
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
-        modules = test_module if isinstance(test_module, str) else "+".join(test_module)
         data = COVERAGE_DATA / f"{build_name}_{modules}_{uuid.uuid4().hex[:12]}.dat"
         plusargs.append(f"+verilator+coverage+file+{data}")
 
     if public is not None:
         sources = [public] + sources
     build_dir = BUILD / build_name
+    if test_dir is None:
+        test_dir = build_dir / f"run_{modules}_{seed}"
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = runner_for(public)
 

@@ -5,7 +5,9 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/mutants}
 shift $(($# > 0 ? 1 : 0))
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
+# the unmutated runs share the coverage builds of make coverage when they are given
+export base_build=${MUTANT_BASE_BUILD:-$out/base/build}
 export root out
 export python=${PYTHON:-python3}
 export limit=${MUTANT_TIMEOUT:-1800}
@@ -24,8 +26,9 @@ run_base() {
   local test=$1 name
   name=$(echo "$test" | tr '/:.' '___')
   local start=$SECONDS
-  if (cd "$root" && timeout "$limit" env ONX_BUILD="$out/base/$name" "$python" -m pytest -q -x \
-      -p no:cacheprovider "$root/$test" > "$out/base/$name.log" 2>&1); then
+  if (cd "$root" && timeout "$limit" env ONX_BUILD="$base_build" ONX_COVERAGE=1 \
+      ONX_COVERAGE_DATA="$out/base/coverage_data" "$python" -m pytest -q -x -p no:cacheprovider "$root/$test" \
+      > "$out/base/$name.log" 2>&1); then
     echo "pass $test"
   else
     echo "fail $test"

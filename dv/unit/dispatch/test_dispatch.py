@@ -14,12 +14,12 @@ MSG = [sim.RTL / "onx_pkg.sv"] + LIB + sim.read_filelist(sim.RTL / "msg" / "msg.
 
 
 def test_dispatch():
-    sim.run("tb_dispatch", "dispatch_tests", DISPATCH, HERE, "dispatch_port", seed=3)
+    sim.run("tb_dispatch", "dispatch_tests", DISPATCH, None, "dispatch_port", seed=3)
 
 
 def test_msg():
-    sim.run("tb_msg", "msg_tests", MSG, HERE, "dispatch_msg", parameters={"NUM_PORTS": 4}, seed=4)
+    sim.run("tb_msg", "msg_tests", MSG, None, "dispatch_msg", parameters={"NUM_PORTS": 4}, seed=4)
 
 
 def test_msg_two_ports():
-    sim.run("tb_msg", "msg_tests", MSG, HERE, "dispatch_msg2", parameters={"NUM_PORTS": 2}, seed=5)
+    sim.run("tb_msg", "msg_tests", MSG, None, "dispatch_msg2", parameters={"NUM_PORTS": 2}, seed=5)

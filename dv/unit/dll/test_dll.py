@@ -21,5 +21,5 @@ def test_dll(replay_bytes, tests):
     env = {"DLL_REPLAY_BYTES": str(replay_bytes)}
     if tests:
         env["COCOTB_TEST_FILTER"] = tests
-    sim.run("onx_dll_tb", "dll_tests", SOURCES, HERE, f"dll_{replay_bytes}",
+    sim.run("onx_dll_tb", "dll_tests", SOURCES, None, f"dll_{replay_bytes}",
             parameters={"REPLAY_BYTES": replay_bytes}, seed=1, extra_env=env)

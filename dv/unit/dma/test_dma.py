@@ -27,7 +27,7 @@ BUILDS = {
 def test_dma(build):
     results = HERE / f"test_dma[{build}].result.xml"
     results.unlink(missing_ok=True)
-    sim.run("tb_onx_dma", "dma_tests", SOURCES, HERE, f"dma_{build}",
+    sim.run("tb_onx_dma", "dma_tests", SOURCES, None, f"dma_{build}",
             parameters={"NUM_PORTS": 2, "MAX_PAYLOAD_BYTES": 512}, seed=7,
             extra_env={"COCOTB_TEST_FILTER": r"\.(%s)$" % "|".join(BUILDS[build])})
     cases = list(ElementTree.parse(results).iter("testcase"))

@@ -13,7 +13,7 @@ SOURCES = ([sim.RTL / "onx_pkg.sv"] + [sim.RTL / "lib" / name for name in LIB] +
 
 
 def test_err():
-    sim.run("tb_onx_err", "err_tests", SOURCES, HERE, "err", seed=3)
+    sim.run("tb_onx_err", "err_tests", SOURCES, None, "err", seed=3)
 
 
 DELIVER = ([sim.RTL / "onx_pkg.sv", sim.RTL / "ord" / "onx_ord_pkg.sv",
@@ -23,7 +23,7 @@ DELIVER = ([sim.RTL / "onx_pkg.sv", sim.RTL / "ord" / "onx_ord_pkg.sv",
 
 
 def test_cpl_deliver():
-    sim.run("tb_cpl_deliver", "deliver_tests", DELIVER, HERE, "cpl_deliver", seed=4)
+    sim.run("tb_cpl_deliver", "deliver_tests", DELIVER, None, "cpl_deliver", seed=4)
 
 
 R_BOUND = ([sim.RTL / "onx_pkg.sv"] + sim.read_filelist(sim.RTL / "lib" / "lib.f") +
@@ -32,4 +32,4 @@ R_BOUND = ([sim.RTL / "onx_pkg.sv"] + sim.read_filelist(sim.RTL / "lib" / "lib.f
 
 
 def test_r_bound():
-    sim.run("tb_r_bound", "rbound_tests", R_BOUND, HERE, "r_bound", seed=5)
+    sim.run("tb_r_bound", "rbound_tests", R_BOUND, None, "r_bound", seed=5)

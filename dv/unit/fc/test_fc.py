@@ -13,4 +13,4 @@ SOURCES = ([sim.RTL / "onx_pkg.sv"] + lib_sources() + sim.read_filelist(sim.RTL 
 
 
 def test_fc():
-    sim.run("onx_fc_tb", "fc_tests", SOURCES, HERE, "fc_tb", seed=11)
+    sim.run("onx_fc_tb", "fc_tests", SOURCES, None, "fc_tb", seed=11)

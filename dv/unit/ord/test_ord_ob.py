@@ -16,10 +16,10 @@ SMALL = {"STAMP_W": 4, "P_BURSTS": 8, "NP_ENTRIES": 8, "CPL_HDRS": 8, "STALL_UNI
 
 
 def test_ord_ob():
-    sim.run("onx_ord_ob_tb", "ob_tests", SOURCES, HERE, "ord_ob", parameters=SMALL, seed=3)
+    sim.run("onx_ord_ob_tb", "ob_tests", SOURCES, None, "ord_ob", parameters=SMALL, seed=3)
 
 
 def test_ord_ob_default():
     """The shipped depths and stamp width, random traffic only."""
-    sim.run("onx_ord_ob_tb", "ob_tests", SOURCES, HERE, "ord_ob_default", seed=4,
+    sim.run("onx_ord_ob_tb", "ob_tests", SOURCES, None, "ord_ob_default", seed=4,
             extra_env={"COCOTB_TEST_FILTER": "test_random_mix"})

@@ -427,7 +427,7 @@ def test_one_shot_drop_next_ack():
 def test_env_stub():
     import sim
     here = Path(__file__).resolve().parent
-    sim.run("onx_env_stub", "phy_cocotb", [here / "onx_env_stub.sv"], here, "phy_stub", seed=1)
+    sim.run("onx_env_stub", "phy_cocotb", [here / "onx_env_stub.sv"], None, "phy_stub", seed=1)
 
 
 def test_packet_filters():

@@ -11,4 +11,4 @@ SOURCES = ([sim.RTL / "onx_pkg.sv"] + sim.read_filelist(sim.RTL / "lib" / "lib.f
 
 
 def test_pm():
-    sim.run("tb_pm", "pm_tests", SOURCES, HERE, "pm_tb", seed=5)
+    sim.run("tb_pm", "pm_tests", SOURCES, None, "pm_tb", seed=5)

@@ -9,4 +9,4 @@ from test_pm import SOURCES  # noqa: E402
 
 
 def test_pm_timeout():
-    sim.run("tb_pm", "pm_timeout_tests", SOURCES, HERE, "pm_tb", seed=5)
+    sim.run("tb_pm", "pm_timeout_tests", SOURCES, None, "pm_tb", seed=5)
