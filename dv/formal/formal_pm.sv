@@ -56,11 +56,26 @@ module onx_formal_pm
   end
   assign pm_rx_dllp_valid = stim_i[46] && stim_i[47];
 
-  // the message inserter completes only the message it is offered
-  logic msg_valid, msg_done;
-  msg_code_e msg_code;
+  // the message inserter takes one offered message at a time, Nak first, and completes it later
+  logic nak_req, turn_off_req, turn_off_mark_unused;
+  logic msg_start, msg_done, msg_busy_q;
+  msg_code_e msg_code, msg_code_q;
 
-  assign msg_done = msg_valid && stim_i[56];
+  assign msg_start = !msg_busy_q && (nak_req || turn_off_req) && stim_i[56];
+  assign msg_code  = msg_busy_q ? msg_code_q : nak_req ? MSG_PM_ACTIVE_NAK : MSG_PME_TURN_OFF;
+  assign msg_done  = msg_busy_q && stim_i[57];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_busy_q <= 1'b0;
+      msg_code_q <= MSG_PM_ACTIVE_NAK;
+    end else if (msg_start) begin
+      msg_busy_q <= 1'b1;
+      msg_code_q <= msg_code;
+    end else if (msg_done) begin
+      msg_busy_q <= 1'b0;
+    end
+  end
 
   pm_req_e phy_pm_req;
   logic pm_tx_req_valid;
@@ -103,8 +118,11 @@ module onx_formal_pm
       .pm_tx_req_o       (pm_tx_req),
       .turn_off_i        (stim_i[77] && stim_i[78] && stim_i[79]),
       .to_ack_rx_i       (stim_i[80] && stim_i[81]),
-      .msg_valid_o       (msg_valid),
-      .msg_code_o        (msg_code),
+      .nak_req_o         (nak_req),
+      .turn_off_req_o    (turn_off_req),
+      .turn_off_mark_o   (turn_off_mark_unused),
+      .msg_start_i       (msg_start),
+      .msg_code_i        (msg_code),
       .msg_done_i        (msg_done),
       .l1_o              (l1),
       .l1_pcipm_o        (l1_pcipm),

@@ -20,6 +20,7 @@ module onx_ord_ob_arb
     input  logic          [           15:0]                stall_limit_i,
     input  dl_state_e                                      dl_state_i,
     input  logic                                           tx_block_i,
+    input  logic                                           p_hold_i,
     input  logic                                           contain_i,
     // outbound queues, link side
     input  logic                                           restart_i,
@@ -60,6 +61,8 @@ module onx_ord_ob_arb
     output logic                                           tl_tx_abort_o,
     // status
     output logic                                           tx_pending_o,
+    output logic                                           p_retire_o,
+    output logic          [    STAMP_W-1:0]                p_retired_o,
     output logic                                           discard_o,
     output logic                                           stall_o
 );
@@ -268,7 +271,7 @@ module onx_ord_ob_arb
 
   assign cpl_ready_head = cpl_valid_i && ((cpl_i.len_dw == '0) || cpl_data_valid_i);
   assign cpl_order_ok = cpl_dw0.ro ? cpl_visible : cpl_clear;
-  assign elig_d[CLASS_P] = p_ready && credit_ok[CLASS_P];
+  assign elig_d[CLASS_P] = p_ready && credit_ok[CLASS_P] && (!p_hold_i || discard);
   assign elig_d[CLASS_NP] = np_valid_i && np_clear && credit_ok[CLASS_NP];
   assign elig_d[CLASS_CPL] = cpl_ready_head && cpl_order_ok && credit_ok[CLASS_CPL];
 
@@ -331,6 +334,22 @@ module onx_ord_ob_arb
   assign np_deq = np_ready_o;
   assign cpl_deq = cpl_ready_o;
   assign retire = (commit && pick == CLASS_P && desc.burst_last) || skip_done;
+
+  // retired bursts, counted from the restart as the host side counts them when published
+  logic [STAMP_W-1:0] p_retired_q;
+
+  always_ff @(posedge link_clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      p_retired_q <= '0;
+    end else if (restart_i) begin
+      p_retired_q <= '0;
+    end else begin
+      p_retired_q <= p_retired_q + STAMP_W'(retire);
+    end
+  end
+
+  assign p_retire_o  = retire;
+  assign p_retired_o = p_retired_q;
 
   // the credit need of each head is registered with its eligibility, so the commit drives no adder
   assign tx_commit_valid_o = commit && !discard;
@@ -417,6 +436,8 @@ module onx_ord_ob_arb
   `ONX_ASSERT(
       CommitHeadPresent, link_clk_i, link_rst_ni,
       commit |-> ((pick == CLASS_P) ? p_ready : (pick == CLASS_NP) ? np_valid_i : cpl_ready_head))
+  `ONX_ASSERT(PostedHeld, link_clk_i, link_rst_ni,
+              (p_hold_i && !discard) |=> !(tx_commit_valid_o && (tx_commit_cls_o == CLASS_P)))
   `ONX_ASSERT(SkipOnlyLast, link_clk_i, link_rst_ni, (desc_valid && !desc.tlp) |-> desc.burst_last)
   `ONX_ASSERT(TxHeld, link_clk_i, link_rst_ni,
               (tl_tx_valid_o && !tl_tx_ready_i) |=> (tl_tx_valid_o && $stable(tl_tx_beat_o)))

@@ -36,6 +36,7 @@ module onx_ord_ob_queue
     input  logic                         link_clk_i,
     input  logic                         link_rst_ni,
     output logic                         l_restart_o,
+    output logic       [    STAMP_W-1:0] l_p_count_o,
     output logic                         l_burst_valid_o,
     input  logic                         l_burst_ready_i,
     output ob_burst_t                    l_burst_o,
@@ -89,8 +90,7 @@ module onx_ord_ob_queue
   logic [CPL_HDRS_W-1:0] cpl_hdr_free_unused;
   logic [CPL_WORDS_W-1:0] cpl_data_free_unused;
 
-  logic [STAMP_W-1:0] p_count_q, np_count_q, cpl_count_q;
-  logic [STAMP_W-1:0] p_stamp;
+  logic [STAMP_W-1:0] p_count_q, np_count_q, cpl_count_q, p_stamp;
 
   // posted burst assembly
   logic p_hold_valid_q;
@@ -356,6 +356,41 @@ module onx_ord_ob_queue
       .r_last_o    (last_unused[4]),
       .r_peer_rst_o(cpl_data_rpeer)
   );
+
+  // The posted count also crosses on its own for the PME_Turn_Off position. It is a Gray count
+  // written in the cycle the burst is published and synchronized like the queue's own count, so the
+  // link side sees it one cycle after the burst becomes readable.
+  logic [STAMP_W-1:0] p_count_gray_q;
+  logic [STAMP_W-1:0] p_count_gray_link;
+
+  always_ff @(posedge aclk_i or negedge aresetn_i) begin
+    if (!aresetn_i) begin
+      p_count_gray_q <= '0;
+    end else if (host_restart) begin
+      p_count_gray_q <= '0;
+    end else begin
+      p_count_gray_q <= p_stamp ^ (p_stamp >> 1);
+    end
+  end
+
+  onx_sync #(
+      .WIDTH(STAMP_W)
+  ) u_p_count_sync (
+      .clk_i (link_clk_i),
+      .rst_ni(link_rst_ni),
+      .d_i   (p_count_gray_q),
+      .q_o   (p_count_gray_link)
+  );
+
+  always_ff @(posedge link_clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      l_p_count_o <= '0;
+    end else begin
+      for (int i = 0; i < STAMP_W; i++) begin
+        l_p_count_o[i] <= ^(p_count_gray_link >> i);
+      end
+    end
+  end
 
   assign l_restart_o = p_data_rpeer || p_strb_rpeer || p_hdr_rpeer || np_rpeer || cpl_hdr_rpeer ||
                        cpl_data_rpeer;

@@ -47,8 +47,11 @@ module onx_pm_link
     input  logic             turn_off_i,
     input  logic             to_ack_rx_i,
     output logic             to_expired_o,
-    output logic             msg_valid_o,
-    output msg_code_e        msg_code_o,
+    output logic             nak_req_o,
+    output logic             turn_off_req_o,
+    output logic             turn_off_mark_o,
+    input  logic             msg_start_i,
+    input  msg_code_e        msg_code_i,
     input  logic             msg_done_i,
     // always-on controller
     output logic             l1_o,
@@ -140,6 +143,7 @@ module onx_pm_link
   // transmit conditions
   logic nak_owed_q;
   logic turn_off_q;
+  logic msg_busy_q;
   logic turn_off_sent_q;
   logic to_ack_seen_q;
   logic l23_ready;
@@ -150,7 +154,8 @@ module onx_pm_link
   logic owed_again;
   logic exit_wanted;
 
-  assign tlp_waiting = tx_pending_q || tl_tx_busy_q || host_active_q || nak_owed_q || turn_off_q;
+  assign tlp_waiting = tx_pending_q || tl_tx_busy_q || host_active_q || nak_owed_q || turn_off_q ||
+      msg_busy_q;
   assign nothing_to_send = !tlp_waiting && tx_empty_q && !ack_owed_q;
   assign port_idle = !tlp_waiting && tx_acked_q;
   assign quiet = tx_acked_q && tx_empty_q && !ack_owed_q && !update_owed_q && !tl_tx_busy_q;
@@ -330,33 +335,78 @@ module onx_pm_link
     end
   end
 
+  // The inserter reports the code of a message when it takes it. That message is booked at its
+  // done, because the code offered can change while its beat waits for the data link layer.
+  msg_code_e msg_code_q;
+  logic nak_done;
+  logic turn_off_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_busy_q <= 1'b0;
+      msg_code_q <= MSG_PM_ACTIVE_NAK;
+    end else if (msg_start_i) begin
+      msg_busy_q <= 1'b1;
+      msg_code_q <= msg_code_i;
+    end else if (msg_done_i) begin
+      msg_busy_q <= 1'b0;
+    end
+  end
+
+  assign nak_done = msg_done_i && msg_code_q == MSG_PM_ACTIVE_NAK;
+  assign turn_off_done = msg_done_i && msg_code_q == MSG_PME_TURN_OFF;
+
   // messages: PM_Active_State_Nak for a rejected request, PME_Turn_Off for software, and the
-  // PME_TO_Ack that answers a PME_Turn_Off sent on this link
+  // PME_TO_Ack that answers a PME_Turn_Off sent on this link. A turn-off request is marked for
+  // the inserter, which records the posted position then. One that arrives after its message
+  // was taken is not merged into it and waits for a message of its own.
+  logic turn_off_mark_q;
+  logic turn_off_again_q;
+  logic turn_off_offer;
+
+  assign turn_off_offer = turn_off_q && state_q inside {PM_L0, PM_L0S, PM_REJECT};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nak_owed_q <= 1'b0;
       turn_off_q <= 1'b0;
+      turn_off_mark_q <= 1'b0;
+      turn_off_again_q <= 1'b0;
       turn_off_sent_q <= 1'b0;
       to_ack_seen_q <= 1'b0;
     end else if (!link_ok) begin
       nak_owed_q <= 1'b0;
       turn_off_q <= turn_off_i;
+      turn_off_mark_q <= turn_off_i;
+      turn_off_again_q <= 1'b0;
       turn_off_sent_q <= 1'b0;
       to_ack_seen_q <= 1'b0;
     end else begin
       if (state_d == PM_REJECT && state_q != PM_REJECT) begin
         nak_owed_q <= 1'b1;
-      end else if (msg_done_i && msg_code_o == MSG_PM_ACTIVE_NAK) begin
+      end else if (nak_done) begin
         nak_owed_q <= 1'b0;
       end
       if (turn_off_i) begin
         turn_off_q <= 1'b1;
-      end else if (msg_done_i && msg_code_o == MSG_PME_TURN_OFF) begin
+      end else if (turn_off_done && !turn_off_again_q) begin
         turn_off_q <= 1'b0;
+      end
+      if (turn_off_i) begin
+        turn_off_mark_q <= 1'b1;
+      end else if (turn_off_mark_o) begin
+        turn_off_mark_q <= 1'b0;
+      end
+      if (msg_start_i) begin
+        turn_off_again_q <= turn_off_i && msg_code_i == MSG_PME_TURN_OFF;
+      end else if (msg_done_i) begin
+        turn_off_again_q <= 1'b0;
+      end else if (turn_off_i && msg_busy_q && msg_code_q == MSG_PME_TURN_OFF) begin
+        turn_off_again_q <= 1'b1;
       end
       if (turn_off_i || to_expired_o) begin
         turn_off_sent_q <= 1'b0;
-      end else if (msg_done_i && msg_code_o == MSG_PME_TURN_OFF) begin
+      end else if (turn_off_done && !turn_off_again_q) begin
         turn_off_sent_q <= 1'b1;
       end
       if (turn_off_i) begin
@@ -396,8 +446,9 @@ module onx_pm_link
     end
   end
 
-  assign msg_valid_o = nak_owed_q || (turn_off_q && state_q inside {PM_L0, PM_L0S, PM_REJECT});
-  assign msg_code_o  = nak_owed_q ? MSG_PM_ACTIVE_NAK : MSG_PME_TURN_OFF;
+  assign nak_req_o = nak_owed_q;
+  assign turn_off_req_o = turn_off_offer;
+  assign turn_off_mark_o = turn_off_mark_q && turn_off_offer;
 
   // PM_Request_Ack is repeated with a gap, only into an empty transmit path the phy is taking
   // from, so none is left queued when the phy enters electrical idle
@@ -477,12 +528,17 @@ module onx_pm_link
   `ONX_ASSERT(pm_block_before_request, clk_i, rst_ni, phy_pm_req_o >= PM_REQ_L1 |-> tx_block_o)
   `ONX_ASSERT(pm_request_kept, clk_i, rst_ni,
               phy_pm_req_o >= PM_REQ_L1 && $past(phy_pm_req_o) >= PM_REQ_L1 |-> $stable(phy_pm_req_o))
-  `ONX_ASSERT(pm_one_message, clk_i, rst_ni, msg_done_i |-> msg_valid_o)
+  `ONX_ASSERT(pm_one_message, clk_i, rst_ni, msg_done_i |-> msg_busy_q)
+  `ONX_ASSERT(pm_start_offered, clk_i, rst_ni,
+              msg_start_i |-> !msg_busy_q && (msg_code_i == MSG_PM_ACTIVE_NAK ? nak_req_o :
+                                              msg_code_i == MSG_PME_TURN_OFF && turn_off_req_o))
+  `ONX_ASSERT(pm_code_stable, clk_i, rst_ni, msg_busy_q |-> msg_code_i == msg_code_q)
   `ONX_ASSERT(pm_to_expired_once, clk_i, rst_ni, to_expired_o |=> !to_expired_o)
   `ONX_ASSERT(pm_gates_open_awake, clk_i, rst_ni, !gate_open_o |-> $past(state_q) == PM_L1)
   `ONX_ASSERT(pm_wake_before_exit, clk_i, rst_ni,
               state_q == PM_EXIT_WAKE && state_d == PM_EXIT |-> wake_ack_i)
   `ONX_ASSERT_KNOWN(pm_outputs_known, clk_i, rst_ni, {state_q, phy_pm_req_o, tx_block_o,
-                                                      pm_tx_req_valid_o, msg_valid_o, gate_open_o})
+                                                      pm_tx_req_valid_o, nak_req_o, turn_off_req_o,
+                                                      gate_open_o})
 
 endmodule

@@ -3,18 +3,27 @@
 module onx_pm_msg
   import onx_pkg::*;
 #(
-    parameter int unsigned BLOCK_CYCLES = 4
+    parameter int unsigned BLOCK_CYCLES = 4,
+    parameter int unsigned STAMP_W = 7
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic          [         15:0] root_port_id_i,
     input  dl_state_e                     dl_state_i,
-    // request from the link shell
-    input  logic                          msg_valid_i,
-    input  msg_code_e                     msg_code_i,
+    // requests from the link shell
+    input  logic                          nak_req_i,
+    input  logic                          turn_off_req_i,
+    input  logic                          turn_off_mark_i,
+    output logic                          msg_start_o,
+    output msg_code_e                     msg_code_o,
     output logic                          msg_done_o,
+    // posted position on the link side
+    input  logic                          restart_i,
+    input  logic          [  STAMP_W-1:0] p_count_i,
+    input  logic          [  STAMP_W-1:0] p_retired_i,
+    input  logic                          p_retire_i,
+    output logic                          p_hold_o,
     output logic                          arb_block_o,
-    input  logic                          arb_idle_i,
     // outbound arbiter
     input  logic                          arb_valid_i,
     output logic                          arb_ready_o,
@@ -39,20 +48,46 @@ module onx_pm_msg
   localparam int unsigned BLOCK_W = $clog2(BLOCK_CYCLES + 1);
   localparam int unsigned MSG_DWS = 4;
 
-  // The arbiter is held while a message waits, and a tlp it committed before the hold goes first.
-  // PME_Turn_Off is a posted request, so the hold starts only once the arbiter has drained, however
-  // long that takes. A write whose B came before the request has crossed by then, because the request
-  // leaves the host side at least three host cycles after the write's queue pointer.
+  // The bursts published and not yet retired when a turn-off request is marked are counted down as
+  // they retire. A retire in the marking cycle is one of them. It is left out of the hold in that
+  // cycle, because the hold gates the arbiter's commit and would close a loop.
+  logic [STAMP_W-1:0] ahead;
+  logic [STAMP_W-1:0] remaining_q;
+  logic turn_off_ready;
+
+  assign ahead = p_count_i - p_retired_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remaining_q <= '0;
+    end else if (restart_i) begin
+      remaining_q <= '0;
+    end else if (turn_off_mark_i) begin
+      remaining_q <= ahead - STAMP_W'(p_retire_i);
+    end else if (remaining_q != '0) begin
+      remaining_q <= remaining_q - STAMP_W'(p_retire_i);
+    end
+  end
+
+  // Once its position is reached the message is the next posted TLP, so later posted heads are
+  // held from then on. Non-posted requests and completions still pass while credits are withheld.
+  assign turn_off_ready = turn_off_req_i && (turn_off_mark_i ? ahead == '0 : remaining_q == '0);
+  assign p_hold_o = turn_off_ready;
+
+  // The whole arbiter is held once a message may go and a posted header credit is shown, and a
+  // tlp it committed before the hold goes first.
+  logic want;
+  msg_code_e start_code;
   logic [BLOCK_W-1:0] block_q;
   logic hold_q;
-  logic may_hold;
   logic arb_mid_q;
   logic send_q;
   logic start;
 
-  assign may_hold = msg_code_i != MSG_PME_TURN_OFF || arb_idle_i;
-  assign arb_block_o = msg_valid_i && (hold_q || may_hold);
-  assign start = msg_valid_i && !send_q && block_q == BLOCK_W'(BLOCK_CYCLES) && !arb_mid_q &&
+  assign want = nak_req_i || turn_off_ready;
+  assign start_code = nak_req_i ? MSG_PM_ACTIVE_NAK : MSG_PME_TURN_OFF;
+  assign arb_block_o = want && (hold_q || p_hdr_avail_i != '0);
+  assign start = want && !send_q && block_q == BLOCK_W'(BLOCK_CYCLES) && !arb_mid_q &&
       !arb_valid_i && p_hdr_avail_i != '0 && dl_state_i == DL_ACTIVE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,7 +97,7 @@ module onx_pm_msg
       arb_mid_q <= 1'b0;
       send_q <= 1'b0;
     end else begin
-      if (!msg_valid_i || msg_done_o) begin
+      if (!want || msg_done_o) begin
         block_q <= '0;
         hold_q  <= 1'b0;
       end else begin
@@ -84,17 +119,24 @@ module onx_pm_msg
 
   assign msg_done_o = send_q && (tl_tx_ready_i || dl_state_i != DL_ACTIVE);
 
+  // the code is taken with the message and reported with its start and done
+  msg_code_e code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_q <= MSG_PM_ACTIVE_NAK;
+    end else if (start) begin
+      code_q <= start_code;
+    end
+  end
+
+  assign msg_start_o = start;
+  assign msg_code_o  = send_q ? code_q : start_code;
+
   // message tlp: 4-dword header, no data, local or broadcast routing
   tlp_dw0_t   dw0;
   msg_dw1_t   dw1;
-  msg_code_e  code_q;
   link_beat_t msg_beat;
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      code_q <= msg_code_i;
-    end
-  end
 
   always_comb begin
     dw0 = '0;
@@ -125,11 +167,15 @@ module onx_pm_msg
   `ONX_ASSERT(msg_no_commit_race, clk_i, rst_ni, !(start && arb_commit_valid_i))
   `ONX_ASSERT(msg_between_tlps, clk_i, rst_ni, start |-> !arb_mid_q)
   `ONX_ASSERT(msg_after_hold, clk_i, rst_ni, start |-> hold_q)
-  `ONX_ASSERT(msg_turn_off_drained, clk_i, rst_ni,
-              msg_valid_i && msg_code_i == MSG_PME_TURN_OFF && !hold_q && !arb_idle_i |-> !arb_block_o)
+  `ONX_ASSERT(msg_ahead_in_range, clk_i, rst_ni, turn_off_mark_i |-> !ahead[STAMP_W-1])
+  `ONX_ASSERT(msg_retire_counted, clk_i, rst_ni, turn_off_mark_i && p_retire_i |-> ahead != '0)
+  `ONX_ASSERT(msg_posted_held, clk_i, rst_ni,
+              p_hold_o |=> !(arb_commit_valid_i && arb_commit_cls_i == CLASS_P))
+  `ONX_ASSERT(msg_code_held, clk_i, rst_ni,
+              send_q && !msg_done_o |=> send_q && $stable(code_q) && msg_code_o == code_q)
   `ONX_ASSERT(msg_beat_held, clk_i, rst_ni,
               send_q && !tl_tx_ready_i && dl_state_i == DL_ACTIVE |=> send_q && $stable(code_q))
   `ONX_ASSERT_KNOWN(msg_outputs_known, clk_i, rst_ni, {tl_tx_valid_o, arb_ready_o, commit_valid_o,
-                                                       msg_done_o})
+                                                       msg_done_o, msg_start_o, p_hold_o})
 
 endmodule

@@ -278,7 +278,10 @@ module onx_port
   logic pm_tx_req_valid;
   logic pm_tx_req_ready;
   dllp_t pm_tx_req;
-  logic pm_msg_valid;
+  logic pm_nak_req;
+  logic pm_turn_off_req;
+  logic pm_turn_off_mark;
+  logic pm_msg_start;
   msg_code_e pm_msg_code;
   logic pm_msg_done;
   logic pm_in_l0s;
@@ -288,6 +291,7 @@ module onx_port
 
   // outbound queue from the host half to the link half
   logic ob_restart_link;
+  logic [6:0] ob_p_count_link;
   logic burst_valid;
   logic burst_ready;
   ob_burst_t burst;
@@ -382,6 +386,7 @@ module onx_port
       .ob_cpl_data_ready_o(ob_cpl_data_ready_o),
       .ob_cpl_data_i(ob_cpl_data_i),
       .l_restart_o(ob_restart_link),
+      .l_p_count_o(ob_p_count_link),
       .l_burst_valid_o(burst_valid),
       .l_burst_ready_i(burst_ready),
       .l_burst_o(burst),
@@ -483,6 +488,7 @@ module onx_port
       .link_cfg_i(link_cfg),
       .contain_i(contain_link),
       .l_restart_i(ob_restart_link),
+      .l_p_count_i(ob_p_count_link),
       .l_burst_valid_i(burst_valid),
       .l_burst_ready_o(burst_ready),
       .l_burst_i(burst),
@@ -536,8 +542,11 @@ module onx_port
       .pm_tx_req_valid_i(pm_tx_req_valid),
       .pm_tx_req_ready_o(pm_tx_req_ready),
       .pm_tx_req_i(pm_tx_req),
-      .pm_msg_valid_i(pm_msg_valid),
-      .pm_msg_code_i(pm_msg_code),
+      .pm_nak_req_i(pm_nak_req),
+      .pm_turn_off_req_i(pm_turn_off_req),
+      .pm_turn_off_mark_i(pm_turn_off_mark),
+      .pm_msg_start_o(pm_msg_start),
+      .pm_msg_code_o(pm_msg_code),
       .pm_msg_done_o(pm_msg_done),
       .pm_in_l0s_i(pm_in_l0s),
       .pm_in_l1_i(pm_in_l1),
@@ -692,8 +701,11 @@ module onx_port
       .pm_tx_req_o(pm_tx_req),
       .ltr_valid_i(pm_ltr_valid),
       .ltr_value_i(msg_hdr[3]),
-      .msg_valid_o(pm_msg_valid),
-      .msg_code_o(pm_msg_code),
+      .nak_req_o(pm_nak_req),
+      .turn_off_req_o(pm_turn_off_req),
+      .turn_off_mark_o(pm_turn_off_mark),
+      .msg_start_i(pm_msg_start),
+      .msg_code_i(pm_msg_code),
       .msg_done_i(pm_msg_done),
       .phy_pm_req_o(phy_pm_req_o),
       .tx_block_o(pm_tx_block),

@@ -59,6 +59,7 @@ module onx_port_host
 
     // outbound queue, link side
     output logic l_restart_o,
+    output logic [6:0] l_p_count_o,
     output logic l_burst_valid_o,
     input logic l_burst_ready_i,
     output ob_burst_t l_burst_o,
@@ -262,6 +263,7 @@ module onx_port_host
       .link_clk_i(link_clk_i),
       .link_rst_ni(link_rst_ni),
       .l_restart_o(l_restart_o),
+      .l_p_count_o(l_p_count_o),
       .l_burst_valid_o(l_burst_valid_o),
       .l_burst_ready_i(l_burst_ready_i),
       .l_burst_o(l_burst_o),

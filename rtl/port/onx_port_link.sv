@@ -26,6 +26,7 @@ module onx_port_link
 
     // outbound queue, link side
     input logic l_restart_i,
+    input logic [6:0] l_p_count_i,
     input logic l_burst_valid_i,
     output logic l_burst_ready_o,
     input ob_burst_t l_burst_i,
@@ -85,8 +86,11 @@ module onx_port_link
     input logic pm_tx_req_valid_i,
     output logic pm_tx_req_ready_o,
     input dllp_t pm_tx_req_i,
-    input logic pm_msg_valid_i,
-    input msg_code_e pm_msg_code_i,
+    input logic pm_nak_req_i,
+    input logic pm_turn_off_req_i,
+    input logic pm_turn_off_mark_i,
+    output logic pm_msg_start_o,
+    output msg_code_e pm_msg_code_o,
     output logic pm_msg_done_o,
     input logic pm_in_l0s_i,
     input logic pm_in_l1_i,
@@ -342,6 +346,9 @@ module onx_port_link
   credit_class_e arb_tx_commit_cls;
   logic [FC_DATA_W-1:0] arb_tx_commit_data;
   logic msg_arb_block;
+  logic msg_p_hold;
+  logic p_retire;
+  logic [6:0] p_retired;
   logic discard;
 
   onx_ord_ob_arb u_ob_arb (
@@ -353,6 +360,7 @@ module onx_port_link
       .stall_limit_i(link_cfg_i.stall_limit),
       .dl_state_i(dl_state),
       .tx_block_i(pm_tx_block_i || msg_arb_block),
+      .p_hold_i(msg_p_hold),
       .contain_i(contain_i),
       .restart_i(l_restart_i),
       .burst_valid_i(l_burst_valid_i),
@@ -389,6 +397,8 @@ module onx_port_link
       .tl_tx_dws_o(arb_tx_dws),
       .tl_tx_abort_o(arb_tx_abort),
       .tx_pending_o(tx_pending_o),
+      .p_retire_o(p_retire),
+      .p_retired_o(p_retired),
       .discard_o(discard),
       .stall_o(stall_o)
   );
@@ -401,11 +411,18 @@ module onx_port_link
       .rst_ni(link_rst_ni),
       .root_port_id_i(link_cfg_i.root_port_id),
       .dl_state_i(dl_state),
-      .msg_valid_i(pm_msg_valid_i),
-      .msg_code_i(pm_msg_code_i),
+      .nak_req_i(pm_nak_req_i),
+      .turn_off_req_i(pm_turn_off_req_i),
+      .turn_off_mark_i(pm_turn_off_mark_i),
+      .msg_start_o(pm_msg_start_o),
+      .msg_code_o(pm_msg_code_o),
       .msg_done_o(pm_msg_done_o),
+      .restart_i(l_restart_i),
+      .p_count_i(l_p_count_i),
+      .p_retired_i(p_retired),
+      .p_retire_i(p_retire),
+      .p_hold_o(msg_p_hold),
       .arb_block_o(msg_arb_block),
-      .arb_idle_i(!tx_pending_o),
       .arb_valid_i(arb_tx_valid),
       .arb_ready_o(arb_tx_ready),
       .arb_beat_i(arb_tx_beat),

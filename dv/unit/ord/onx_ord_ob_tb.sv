@@ -146,6 +146,7 @@ module onx_ord_ob_tb
       .link_clk_i         (link_clk_gated),
       .link_rst_ni        (link_rst_n),
       .l_restart_o        (l_restart),
+      .l_p_count_o        (),
       .l_burst_valid_o    (burst_valid),
       .l_burst_ready_i    (burst_ready),
       .l_burst_o          (burst),
@@ -189,6 +190,7 @@ module onx_ord_ob_tb
       .stall_limit_i    (stall_limit),
       .dl_state_i       (dl_state_e'(dl_state)),
       .tx_block_i       (tx_block),
+      .p_hold_i         (1'b0),
       .contain_i        (contain),
       .restart_i        (l_restart),
       .burst_valid_i    (burst_valid),
@@ -225,6 +227,8 @@ module onx_ord_ob_tb
       .tl_tx_dws_o      (tl_tx_dws),
       .tl_tx_abort_o    (tl_tx_abort),
       .tx_pending_o     (tx_pending),
+      .p_retire_o       (),
+      .p_retired_o      (),
       .discard_o        (discard),
       .stall_o          (stall)
   );

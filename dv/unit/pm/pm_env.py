@@ -72,6 +72,19 @@ class PmEnv:
         self.dl_active = 1
         self.contain = 0
         self.p_hdr_avail = 32
+        # outbound posted bursts as the arbiter reports them: published on the link side, then
+        # retired one every retire_gap cycles while retires are allowed and the posted heads are
+        # not held by a waiting PME_Turn_Off
+        self.tl_ready = 1
+        self.offered = None
+        self.published = []
+        self.retired = []
+        self.retire_allowed = True
+        self.retire_gap = 4
+        self.retire_wait = 0
+        self.retire_now = 0
+        self.restart = 0
+        self.p_hold = 0
         # physical layer and endpoint
         self.phy = "L0"
         self.phy_count = 0
@@ -113,7 +126,8 @@ class PmEnv:
                             "root_port_id": ROOT_PORT_ID, "pm_rx_dllp_valid": 0, "pm_rx_dllp": 0,
                             "rx_p_commit": 0, "rx_p_hdr": 0,
                             "pm_tx_req_ready": 1, "ltr_valid": 0, "ltr_value": 0, "tl_tx_ready": 1,
-                            "phy_rx_valid": 0, "clkreq_n": 0, "wake_n": 1, "arb_idle": 1}.items():
+                            "phy_rx_valid": 0, "clkreq_n": 0, "wake_n": 1, "p_count": 0, "p_retired": 0,
+                            "p_retire": 0, "restart": 0}.items():
             getattr(d, name).value = host.get(name, value)
         self._drive_link()
         d.aresetn.value = 0
@@ -207,6 +221,41 @@ class PmEnv:
         d.phy_pm_ack.value = self.pm_ack
         d.phy_tx_ready.value = self.tx_ready
         d.p_hdr_avail.value = self.p_hdr_avail
+        d.tl_tx_ready.value = self.tl_ready
+
+    def _take_message(self):
+        if self.offered is None or not self.tl_ready:
+            return
+        tlp = OnxTlp.unpack(self.offered.to_bytes(16, "little"))
+        self.messages.append((self.cycle, tlp))
+        if tlp.msg_code == MSG_PM_ACTIVE_NAK:
+            self.wire.append((self.cycle + 4, "pm_nak"))
+
+    def _drive_posted(self):
+        # The arbiter commits a posted tlp only from eligibility registered in the cycle before,
+        # so the hold of the previous cycle decides whether a burst retires in this one.
+        d = self.dut
+        held = self.p_hold
+        self.retire_now = 0
+        if self.restart:
+            self.published = []
+            self.retired = []
+        elif self.retire_wait:
+            self.retire_wait -= 1
+        elif (self.retire_allowed and not held and len(self.retired) < len(self.published) and
+              self.published[len(self.retired)] < self.cycle):
+            self.retire_now = 1
+            self.retire_wait = self.retire_gap - 1
+        d.restart.value = self.restart
+        d.p_count.value = len(self.published) % 128
+        d.p_retired.value = len(self.retired) % 128
+        d.p_retire.value = self.retire_now
+        if self.retire_now:
+            self.retired.append(self.cycle)
+
+    def publish(self, count=1):
+        """Bursts that become visible on the link side in the next cycle."""
+        self.published += [self.cycle] * count
 
     def _quiet(self):
         return self.tx_acked and not self.ack_owed and not self.update_owed
@@ -223,12 +272,16 @@ class PmEnv:
             self._step(sample)
             await FallingEdge(d.link_clk)
             self._drive_link()
+            self._take_message()
             self._drive_rx()
+            self._drive_posted()
             line = 0 if (sample["clkreq_n_oe"] or self.ep_clkreq_n == 0) else 1
             d.clkreq_n.value = line
             if not self.line_edges or self.line_edges[-1][1] != line:
                 self.line_edges.append((self.cycle, line))
             self.line_high = bool(line) if self.phy in ("L1", "L2") else False
+            await ReadOnly()
+            self.p_hold = int(d.p_hold.value)
 
     def _step(self, s):
         req = s["phy_pm_req"]
@@ -260,15 +313,10 @@ class PmEnv:
             else:
                 self.wire.append((self.cycle + 4, "pm_req_ack"))
 
-        # message tlps from the injector
-        if s["tl_tx_valid"]:
-            raw = s["tl_tx_data"].to_bytes(16, "little")
-            tlp = OnxTlp.unpack(raw)
-            self.messages.append((self.cycle, tlp))
-            if self.phy in ("L1", "L2"):
-                self.violations.append(f"cycle {self.cycle}: message TLP while the link is in {self.phy}")
-            if tlp.msg_code == MSG_PM_ACTIVE_NAK:
-                self.wire.append((self.cycle + 4, "pm_nak"))
+        # message tlp offered by the injector, taken if the data link layer is ready in this cycle
+        self.offered = s["tl_tx_data"] if s["tl_tx_valid"] else None
+        if s["tl_tx_valid"] and self.phy in ("L1", "L2"):
+            self.violations.append(f"cycle {self.cycle}: message TLP while the link is in {self.phy}")
 
         # endpoint receives
         for when, what in [w for w in self.wire if w[0] <= self.cycle]:

@@ -556,14 +556,17 @@ async def test_pme_turn_off(dut):
     assert tlp.fmt == 0b001 and tlp.type == 0b10011 and tlp.length == 0, f"broadcast message: {tlp!r}"
     assert int(tlp.requester_id) == ROOT_PORT_ID
 
-    # a turn-off waits for the arbiter to drain, so it stays behind queued posted writes
-    env.config(arb_idle=0)
+    # a turn-off stays behind posted bursts queued before it
+    env.retire_allowed = False
+    env.publish(3)
+    await env.cycles(2)
     mark = env.cycle
     await env.host_pulse("pme_turn_off")
     await env.cycles(1000)
-    assert not env.messages_of(MSG_PME_TURN_OFF, mark), "PME_Turn_Off passed a busy arbiter"
-    env.config(arb_idle=1)
-    await env.until(lambda: env.messages_of(MSG_PME_TURN_OFF, mark), 40, "PME_Turn_Off once drained")
+    assert not env.messages_of(MSG_PME_TURN_OFF, mark), "PME_Turn_Off passed queued posted bursts"
+    env.retire_allowed = True
+    await env.until(lambda: env.messages_of(MSG_PME_TURN_OFF, mark), 60, "PME_Turn_Off once they retired")
+    assert len(env.retired) == 3
 
     # PM_Enter_L23 before PME_TO_Ack is a plain L1, and so it is after a write whose byte enables
     # read as the PME_TO_Ack code
@@ -642,35 +645,147 @@ async def test_pme_turn_off(dut):
     env.check()
 
 
+# cycles from the last posted burst it waits for, or from the posted header credit, to the first
+# beat of PME_Turn_Off: the arbiter hold and the message register
+TURN_OFF_HOLD = 8
+# posted bursts the outbound queue holds
+QUEUE_BURSTS = 32
+
+
+def retired_before(env, cycle):
+    return sum(1 for retired in env.retired if retired < cycle)
+
+
+async def publish_stream(env, gap):
+    while True:
+        if len(env.published) - len(env.retired) < QUEUE_BURSTS:
+            env.publish()
+        await env.cycles(gap)
+
+
+async def drained(env):
+    await env.until(lambda: len(env.retired) == len(env.published), 20 * QUEUE_BURSTS, "queue drained")
+
+
 @cocotb.test()
-async def test_pme_turn_off_waits_for_drain(dut):
-    """PME_Turn_Off waits for the arbiter to drain however long that takes, with no bypass after
-    4,096 cycles, while a PM_Active_State_Nak still passes it. Once the arbiter is idle the message
-    goes within the hold and no earlier."""
+async def test_pme_turn_off_posted_position(dut):
+    """PME_Turn_Off waits for the posted bursts queued when its request reaches the link side and
+    for nothing else. Later bursts keep coming, credits are withheld for longer than any drain
+    limit, and a PM_Active_State_Nak still passes the waiting message. Once the position is reached
+    later bursts are held, and the message goes within the hold of the last burst retiring or of
+    the posted header credit arriving. A second request while one waits is merged into it with the
+    later position, and a queue restart leaves nothing to wait for."""
     env = PmEnv(dut)
     await env.start()
     await env.cycles(100)
 
-    env.config(arb_idle=0)
+    # five bursts queued ahead of the request, none retiring yet, then a slow stream of later ones
+    env.retire_allowed = False
+    env.publish(5)
+    await env.cycles(4)
     mark = env.cycle
     await env.host_pulse("pme_turn_off")
+    await env.cycles(100)
+    stream = cocotb.start_soon(publish_stream(env, 50))
     await env.cycles(3000)
     env.ep_request_l1("aspm")
     await env.until(lambda: env.messages_of(MSG_PM_ACTIVE_NAK, mark), 200, "Nak past a waiting turn-off")
-    await env.cycles(20000 - (env.cycle - mark))
-    assert not env.messages_of(MSG_PME_TURN_OFF, mark), "PME_Turn_Off passed a busy arbiter"
-    assert env.out("tx_block") == 0
+    await env.cycles(2000)
+    assert not env.messages_of(MSG_PME_TURN_OFF, mark), "PME_Turn_Off passed queued posted bursts"
+    assert not env.out("p_hold"), "posted bursts held before the position was reached"
 
-    # a single idle cycle is enough to start the hold
-    env.config(arb_idle=1)
-    await RisingEdge(dut.link_clk)
-    idle = env.cycle
-    env.config(arb_idle=0)
-    await env.until(lambda: env.messages_of(MSG_PME_TURN_OFF, mark), 40, "PME_Turn_Off once drained")
-    sent = env.messages_of(MSG_PME_TURN_OFF, mark)
-    assert len(sent) == 1 and sent[0][0] > idle, sent
-    await env.cycles(200)
+    # the queued bursts retire while later ones keep arriving, and no later one goes first
+    stream.cancel()
+    stream = cocotb.start_soon(publish_stream(env, 5))
+    env.retire_allowed = True
+    await env.until(lambda: env.messages_of(MSG_PME_TURN_OFF, mark), 200, "PME_Turn_Off at its position")
+    sent = env.messages_of(MSG_PME_TURN_OFF, mark)[0][0]
+    assert retired_before(env, sent) == 5, \
+        f"{retired_before(env, sent)} bursts retired before PME_Turn_Off, expected the 5 queued ahead"
+    assert sent - env.retired[4] <= TURN_OFF_HOLD + 2, \
+        f"PME_Turn_Off {sent - env.retired[4]} cycles after its position"
+    await env.cycles(300)
+    assert len(env.retired) > 20, "later bursts stayed held after PME_Turn_Off"
     assert len(env.messages_of(MSG_PME_TURN_OFF, mark)) == 1
+
+    # posted header credit withheld: the queued bursts go, later ones are held at the position,
+    # and the message goes once the credit is shown
+    env.p_hdr_avail = 0
+    mark = env.cycle
+    ahead = len(env.published)
+    await env.host_pulse("pme_turn_off")
+    await env.cycles(5000)
+    assert not env.messages_of(MSG_PME_TURN_OFF, mark), "PME_Turn_Off without a posted header credit"
+    assert env.out("p_hold"), "later posted bursts not held at the position"
+    held = len(env.retired)
+    assert ahead <= held <= ahead + 3, f"{held - ahead} bursts past the {ahead} queued at the request"
+    await env.cycles(500)
+    assert len(env.retired) == held, "a later burst retired while PME_Turn_Off waited for its credit"
+    env.p_hdr_avail = 1
+    credit = env.cycle
+    await env.until(lambda: env.messages_of(MSG_PME_TURN_OFF, mark), TURN_OFF_HOLD + 4, "PME_Turn_Off on credit")
+    assert env.messages_of(MSG_PME_TURN_OFF, mark)[0][0] - credit <= TURN_OFF_HOLD + 2
+    env.p_hdr_avail = 32
+    stream.cancel()
+    await drained(env)
+
+    # a second request while the first waits moves the position to the end of the queue then
+    env.retire_allowed = False
+    env.publish(2)
+    await env.cycles(4)
+    mark = env.cycle
+    await env.host_pulse("pme_turn_off")
+    await env.cycles(100)
+    env.publish(3)
+    await env.cycles(4)
+    await env.host_pulse("pme_turn_off")
+    await env.cycles(100)
+    base = len(env.retired)
+    env.retire_allowed = True
+    await env.until(lambda: env.messages_of(MSG_PME_TURN_OFF, mark), 200, "merged PME_Turn_Off")
+    sent = env.messages_of(MSG_PME_TURN_OFF, mark)[0][0]
+    assert retired_before(env, sent) - base == 5, "merged request kept the first position"
+    await env.cycles(200)
+    assert len(env.messages_of(MSG_PME_TURN_OFF, mark)) == 1, "merged request sent twice"
+
+    # a queue restart discards the bursts, so nothing is left to wait for
+    env.retire_allowed = False
+    env.publish(4)
+    await env.cycles(4)
+    mark = env.cycle
+    await env.host_pulse("pme_turn_off")
+    await env.cycles(300)
+    assert not env.messages_of(MSG_PME_TURN_OFF, mark)
+    env.restart = 1
+    await env.cycles(10)
+    env.restart = 0
+    await env.until(lambda: env.messages_of(MSG_PME_TURN_OFF, mark), 40, "PME_Turn_Off after a restart")
+    env.retire_allowed = True
+    env.check()
+
+
+@cocotb.test()
+async def test_turn_off_with_nak_owed(dut):
+    """A PM_Active_State_Nak becomes owed while the data link layer holds the PME_Turn_Off beat.
+    The done of the PME_Turn_Off books the PME_Turn_Off only, so each message is sent once."""
+    env = PmEnv(dut)
+    await env.start()
+    await env.cycles(100)
+
+    env.tl_ready = 0
+    mark = env.cycle
+    await env.host_pulse("pme_turn_off")
+    await env.until(lambda: env.out("tl_tx_valid"), 100, "PME_Turn_Off offered")
+    env.ep_request_l1("aspm")
+    await env.cycles(300)
+    assert env.out("tl_tx_valid"), "message beat withdrawn"
+    env.tl_ready = 1
+    await env.cycles(3000)
+    offs = env.messages_of(MSG_PME_TURN_OFF, mark)
+    naks = env.messages_of(MSG_PM_ACTIVE_NAK, mark)
+    assert len(offs) == 1, f"PME_Turn_Off sent {len(offs)} times"
+    assert len(naks) == 1, f"PM_Active_State_Nak sent {len(naks)} times"
+    assert offs[0][0] < naks[0][0]
     env.check()
 
 

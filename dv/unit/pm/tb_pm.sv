@@ -66,7 +66,11 @@ module tb_pm
     input  logic                   ltr_valid,
     input  logic [           31:0] ltr_value,
     input  logic [            7:0] p_hdr_avail,
-    input  logic                   arb_idle,
+    input  logic [            6:0] p_count,
+    input  logic [            6:0] p_retired,
+    input  logic                   p_retire,
+    input  logic                   restart,
+    output logic                   p_hold,
     input  logic                   tl_tx_ready,
     output logic                   tl_tx_valid,
     output logic [LINK_DATA_W-1:0] tl_tx_data,
@@ -109,7 +113,10 @@ module tb_pm
   link_gate_t link_gate_s;
   pm_req_e pm_req;
   l1_substate_e substate;
-  logic msg_valid;
+  logic nak_req;
+  logic turn_off_req;
+  logic turn_off_mark;
+  logic msg_start;
   msg_code_e msg_code;
   logic msg_done;
   logic arb_block_unused;
@@ -183,8 +190,11 @@ module tb_pm
       .pm_tx_req_o          (pm_tx_req),
       .ltr_valid_i          (ltr_valid),
       .ltr_value_i          (ltr_value),
-      .msg_valid_o          (msg_valid),
-      .msg_code_o           (msg_code),
+      .nak_req_o            (nak_req),
+      .turn_off_req_o       (turn_off_req),
+      .turn_off_mark_o      (turn_off_mark),
+      .msg_start_i          (msg_start),
+      .msg_code_i           (msg_code),
       .msg_done_i           (msg_done),
       .phy_pm_req_o         (pm_req),
       .tx_block_o           (tx_block),
@@ -202,17 +212,25 @@ module tb_pm
       .wake_o               (wake)
   );
 
-  // the arbiter is idle here: the message injector is the only source of tlps
+  // The arbiter sends no tlp here, so the message injector is the only source of tlps. The
+  // testbench models the arbiter's posted bursts through their published and retired counts.
   onx_pm_msg u_msg (
       .clk_i             (link_clk_run),
       .rst_ni            (link_rst_n),
       .root_port_id_i    (root_port_id),
       .dl_state_i        (dl_active ? DL_ACTIVE : DL_INACTIVE),
-      .msg_valid_i       (msg_valid),
-      .msg_code_i        (msg_code),
+      .nak_req_i         (nak_req),
+      .turn_off_req_i    (turn_off_req),
+      .turn_off_mark_i   (turn_off_mark),
+      .msg_start_o       (msg_start),
+      .msg_code_o        (msg_code),
       .msg_done_o        (msg_done),
+      .restart_i         (restart),
+      .p_count_i         (p_count),
+      .p_retired_i       (p_retired),
+      .p_retire_i        (p_retire),
+      .p_hold_o          (p_hold),
       .arb_block_o       (arb_block_unused),
-      .arb_idle_i        (arb_idle),
       .arb_valid_i       (1'b0),
       .arb_ready_o       (arb_ready_unused),
       .arb_beat_i        ('0),
