@@ -355,14 +355,35 @@ and a slow memory would otherwise turn the endpoint's PM_Enter_L23 into L1. The 
 clock, so it completes with the link in L2/L3 Ready and its gates closed. Eight clock gates cover the
 port's link units. The flop count per gated region comes from ``syn/flops.py``.
 
-PME_Turn_Off is posted, so the inserter holds the arbiter for it only in a cycle in which the arbiter
-reports nothing queued or in flight, and it has no time limit. A write whose B response came before the
-``PME_CTRL`` write has reached the link side by then without any count or handshake: its burst pointer
-leaves the host side at least three host cycles before the turn-off pulse does, and both cross through
-two-flop synchronizers into the same clock. The shell times the PME_TO_Ack from the cycle the inserter
-hands the message to the data link layer, in units of 50,000 link cycles, and sends an expiry over a
-pulse crossing to ``PME_STATUS``. The same expiry clears the record of the message sent, which is what
-keeps a late PME_TO_Ack from arming L2/L3 Ready.
+The shell offers PM_Active_State_Nak and PME_Turn_Off to the inserter as two requests. The inserter
+takes one at a time, the Nak first, and reports the code of the message it takes. The shell books the
+message by that code at its done, because a Nak can become owed while the data link layer still holds the
+PME_Turn_Off beat. A turn-off request that arrives after its message was taken waits for a message of its
+own, and one that arrives before is merged into it.
+
+PME_Turn_Off is placed by a count of posted bursts. The outbound posted queue sends its count of published
+bursts to the link side as a Gray count, written in the cycle the burst is published, and the arbiter counts
+the bursts it retires at the commit of their last TLP. When a turn-off request reaches the shell it is
+marked to the inserter, which loads the difference of the two counts and counts it down with each retire.
+A write whose B response came before the ``PME_CTRL`` write is in that difference without any handshake,
+because its burst leaves the host side at least three host cycles before the turn-off pulse does and both
+cross through two-flop synchronizers into the same clock. A request made in L1 is marked once the link
+has left L1 and the gated regions run again. A merged request marks the message again, and a queue restart
+clears the count, because the bursts it covered are discarded.
+
+When the count is zero the message is the next posted TLP. The inserter then masks the posted head in the
+arbiter's eligibility register, so later posted TLPs can take neither the slot nor the credit, while
+non-posted requests and completions go on. Once a posted header credit is shown it holds the whole arbiter
+for four cycles, which lets the TLP committed before the hold leave first, and sends the message between
+TLPs. From the later of the last awaited retire and the credit, the message waits at most for the TLPs
+committed before the hold, one TLP of ``MAX_PAYLOAD_BYTES`` and two beats of the one before it, which is
+36 beats for 512 bytes. With the request crossing, the credit update and the transmit path of
+``onx_dll_tx`` the first beat reaches ``phy_tx`` about 70 link cycles after the latest of the events the
+specification names, in the worst case worked out by hand.
+
+The shell times the PME_TO_Ack from the cycle the inserter hands the message to the data link layer, in
+units of 50,000 link cycles, and sends an expiry over a pulse crossing to ``PME_STATUS``. The same expiry
+clears the record of the message sent, which is what keeps a late PME_TO_Ack from arming L2/L3 Ready.
 
 The always-on controller holds L1.2 for 300 always-on cycles before its own exit may assert CLKREQ#,
 which covers T_POWER_OFF and T_L1.2 without a separate entry state. On any exit from L1.2 it stays in its

@@ -185,8 +185,8 @@ says so.
        outbound posted queue, and software requests PME_Turn_Off. The message was let out after a drain
        timer and reached the endpoint ahead of writes whose B had already been given.
      - ordering violation
-     - PME_Turn_Off waits without limit for a link cycle in which no outbound TLP is queued or being sent,
-       then for a posted header credit.
+     - PME_Turn_Off waits without limit for every posted TLP queued when its request reached the link
+       side to be handed to the data link layer, then for a posted header credit.
      - ``top`` test_review test_pme_turn_off_behind_withheld_credits
    * - U2
      - An inbound write waits for its B while the endpoint answers with late completions after completion
@@ -215,3 +215,19 @@ says so.
        ``PME_STATUS.TO_TIMEOUT`` and raises the PME interrupt.
      - ``top`` test_review test_l12_exit_at_stay_boundary, test_l12_exit_times and
        test_pme_to_ack_timeout, and the L1 substate time checks in the physical-layer model
+   * - U5
+     - A PM_Active_State_Nak becomes owed while the data link layer holds the PME_Turn_Off beat. The shell
+       booked the done by the code it offered in that cycle, so it cleared the Nak, which was never sent,
+       and PME_Turn_Off went out twice.
+     - protocol violation
+     - The inserter reports the code of the message it takes, and the shell books the done by that code.
+       The code stays fixed from the start to the done, which an assertion checks.
+     - ``top`` test_review test_turn_off_with_nak_owed
+   * - U6
+     - A steady stream of MMIO requests issued after the write to ``PME_CTRL.TURN_OFF`` kept the outbound
+       path from draining, so PME_Turn_Off waited without limit.
+     - hang
+     - The inserter records how many posted bursts are queued when the request reaches the link side
+       and sends the message once they have retired and a posted header credit is shown. Later posted
+       TLPs are held from then on, and non-posted requests and completions do not hold the message.
+     - ``top`` test_review test_pme_turn_off_in_request_stream
