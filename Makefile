@@ -1,11 +1,19 @@
 PYTHON ?= python3
 BUILD ?= build
-JOBS ?= auto
+JOBS ?= $(NPROC)
 export TMPDIR ?= /tmp
 
 TOP_F := rtl/onx.f
 VLT := rtl/onx.vlt
 NPROC := $(shell nproc)
+
+# with a compiler cache, a mutant's build compiles only the objects its change touched
+CCACHE := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
+endif
 
 # the four builds that lint and elab check, which with the default take every parameter to both ends
 BUILD_1 :=
@@ -140,7 +148,7 @@ endif
 
 test:
 	$(if $(TEST_ENV),rm -rf $(COVERAGE_DATA))
-	$(TEST_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) dv
+	$(TEST_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal dv
 
 coverage-report:
 	PYTHON=$(PYTHON) bash dv/cover/report.sh $(COVERAGE_DATA) $(abspath $(BUILD))/coverage_report

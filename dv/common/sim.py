@@ -9,6 +9,9 @@ from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("ONX_RTL", ROOT / "rtl"))
+# a mutant's copy of rtl/ names the unmutated tree, so that every file it did not change is compiled from
+# there and the compiler cache finds the objects of the unmutated build
+RTL_ORIGINAL = os.environ.get("ONX_RTL_ORIGINAL")
 BUILD = Path(os.environ.get("ONX_BUILD", ROOT / "build"))
 COVERAGE = os.environ.get("ONX_COVERAGE", "0") != "0"
 COVERAGE_DATA = Path(os.environ.get("ONX_COVERAGE_DATA", BUILD / "coverage_data"))
@@ -20,6 +23,10 @@ VERILATOR_ARGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-O2",
+    # small files and functions: the compiler's time grows faster than the size of a function, and the
+    # files compile side by side
+    "--output-split", "5000",
+    "--output-split-cfuncs", "5000",
 ]
 
 
@@ -37,6 +44,15 @@ def read_filelist(path):
         else:
             files.append(path.parent / line)
     return files
+
+
+def unchanged(source):
+    """The file of the unmutated tree for a copied file with the same contents."""
+    source = Path(source)
+    if RTL_ORIGINAL is None or not source.is_relative_to(RTL):
+        return source
+    original = Path(RTL_ORIGINAL) / source.relative_to(RTL)
+    return original if original.is_file() and original.read_bytes() == source.read_bytes() else source
 
 
 def runner_for(public):
@@ -64,7 +80,7 @@ def run(toplevel, test_module, sources, test_dir, build_name, parameters=None,
     bench reaches by name, in place of every signal."""
     args = VERILATOR_ARGS + list(extra_args)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-    sources = list(sources)
+    sources = [unchanged(source) for source in sources]
     modules = test_module if isinstance(test_module, str) else "+".join(test_module)
 
     # coverage builds keep their own object folder and write one data file per run
@@ -73,7 +89,7 @@ def run(toplevel, test_module, sources, test_dir, build_name, parameters=None,
         args += ["--coverage-line", "--coverage-user"]
         cover = ROOT / "dv" / "cover"
         # the cover modules import onx_pkg, which a library bench does not compile on its own
-        package = [] if any(Path(source).name == "onx_pkg.sv" for source in sources) else [RTL / "onx_pkg.sv"]
+        package = [] if any(Path(source).name == "onx_pkg.sv" for source in sources) else [unchanged(RTL / "onx_pkg.sv")]
         sources = [cover / "onx_cover.vlt"] + package + sources + read_filelist(cover / "cover.f")
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{build_name}_{modules}_{uuid.uuid4().hex[:12]}.dat"
@@ -99,7 +115,7 @@ def run(toplevel, test_module, sources, test_dir, build_name, parameters=None,
             stamp.unlink(missing_ok=True)
             runner.build(
                 sources=[str(source) for source in sources],
-                includes=[str(RTL / "lib")],
+                includes=[str(Path(RTL_ORIGINAL or RTL) / "lib")],
                 hdl_toplevel=toplevel,
                 parameters=parameters or {},
                 build_args=args,

@@ -68,6 +68,7 @@ def test_formal_sim(name, top, params, sources):
     command = [
         "verilator", "--binary", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-assign", "unique", "--x-initial", "unique",
+        "--output-split", "5000", "--output-split-cfuncs", "5000",
         "--top-module", "onx_formal_tb", f"-I{ROOT / 'rtl' / 'lib'}",
         f"-DHARNESS={top}", f"-DHARNESS_PARAMS=#({overrides})",
         f"-GCYCLES={CYCLES}", f"-GSEED={SEED}",

@@ -75,7 +75,10 @@ run_one() {
     3) echo "$id: line gone"; return 0 ;;
     *) echo "$id: FAIL (apply)"; return 1 ;;
   esac
-  (cd "$root" && timeout "$limit" env ONX_RTL="$copy/rtl" ONX_BUILD="$copy/build" "$python" -m pytest -q -x \
+  # built as the coverage stage builds, so the compiler cache holds every object the change did not touch,
+  # and stopped at the first failing test
+  (cd "$root" && timeout "$limit" env ONX_RTL="$copy/rtl" ONX_RTL_ORIGINAL="$root/rtl" ONX_BUILD="$copy/build" \
+    ONX_COVERAGE=1 ONX_COVERAGE_DATA="$copy/coverage_data" COCOTB_MAX_FAILURES=1 "$python" -m pytest -q -x \
     -p no:cacheprovider "$root/$test" > "$copy/test.log" 2>&1)
   status=$?
   if [ "$status" -eq 0 ]; then
