@@ -625,6 +625,8 @@ class DataLinkLayer:
         self.on_replay_rollover = None
         self.on_tx_tlp = None
         self.tx_queue = deque()
+        # set by a test to hold owed Acks back
+        self.ack_withheld = False
         self.stats = dict.fromkeys(
             ("bad_tlp", "bad_dllp", "duplicate", "out_of_sequence", "nak_sent", "ack_sent", "naks",
              "replays", "replay_timeouts", "rollovers", "nullified", "tlps_sent", "tlps_received"), 0)
@@ -783,7 +785,7 @@ class DataLinkLayer:
             self.nak_owed = False
             self.stats["nak_sent"] += 1
             return self._dllp(DllpType.NAK, seq=(self.next_rx_seq - 1) % SEQ_MOD)
-        if self.ack_owed and (self.ack_now or self.ack_timer >= self.ack_latency):
+        if self.ack_owed and not self.ack_withheld and (self.ack_now or self.ack_timer >= self.ack_latency):
             self.ack_owed = False
             self.ack_now = False
             self.ack_timer = None
@@ -1406,6 +1408,10 @@ class PhyModel:
         self.ep_pm_dllp = types[kind]
         self.ep_pm = "draining"
 
+    def ep_withhold_acks(self, withheld=True):
+        """The endpoint holds back every Ack it owes until released, then acknowledges all it received."""
+        self.dll.ack_withheld = withheld
+
     def ep_cancel_l1(self):
         """The endpoint gives up a power state request that got no answer."""
         if self.ep_pm in ("draining", "requesting"):
@@ -1818,8 +1824,9 @@ class PhyModel:
         # TLPs queued before the request (a completion, PME_TO_Ack) go out first
         if self.ep_pm == "draining" and not self.dll.tx_queue:
             self.dll.block_tlps = True
+        # an endpoint that withholds its Acks does not wait for them
         if self.ep_pm == "draining" and self.dll.block_tlps and not self.dll.replay_buffer \
-                and not self.dll.ack_owed and self.rx_packet is None:
+                and (not self.dll.ack_owed or self.dll.ack_withheld) and self.rx_packet is None:
             self.ep_pm = "requesting"
             self.dll.send_pm_dllp(self.ep_pm_dllp)
 
