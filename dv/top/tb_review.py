@@ -2,14 +2,15 @@ import itertools
 import random
 
 import cocotb
-from cocotb.triggers import SimTimeoutError, Timer, with_timeout
+from cocotb.triggers import RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotbext.axi import AxiResp
 from cocotbext.pcie.core.dllp import DllpType
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 
 import ref_contain as rc
 import ref_model as rm
-from phy import HDR_MOD, MSG_PM_AS_NAK, MSG_PME_TO_ACK, MSG_PME_TURN_OFF, MSG_TYPES, ROUTE_LOCAL, OnxTlp, tlp_class
+from phy import (HDR_MOD, MSG_PM_AS_NAK, MSG_PME_TO_ACK, MSG_PME_TURN_OFF, MSG_TYPES, ROUTE_LOCAL, SEQ_MOD, OnxTlp,
+                 tlp_class)
 from ref_pm import ASPM_NAK_HOLD_OFF, LINK_NS, PmModel
 from scoreboard import now_ns, request_bytes
 from tb_common import Harness
@@ -36,6 +37,18 @@ MESSAGE_NAMES = {MSG_PME_TURN_OFF: "PME_Turn_Off", MSG_PM_AS_NAK: "PM_Active_Sta
 NAK_OWED_CYCLES = 256
 NAK_WAIT_CYCLES = 1500
 TURN_OFF_BOUND_CYCLES = 128
+REPLAY_TIMEOUT = 0x01c
+# the replay buffer is filled to three quarters by writes of FILL_WRITE_BYTES, then by one-dword writes
+# until one waits SENT_WAIT_CYCLES for room
+FILL_BASE = 0x1000
+FILL_WRITE_BYTES = 256
+SMALL_BASE = 0x4000
+SMALL_STRIDE = 64
+SMALL_FOOTPRINT_MIN = 16
+SENT_WAIT_CYCLES = 1000
+READ_BASE = 0xc000
+READ_STRIDE = 64
+READS_BEHIND_MAX = 3
 WRITE_ID = 0x10
 READ_ID = 0x40
 STREAM_LEAD_US = 2
@@ -419,6 +432,11 @@ def requests_received(phy, kind):
     return sum(1 for _, direction, dllp in phy.dllp_log if direction == "rx" and dllp.type == kind)
 
 
+def tx_beat(sig):
+    return tuple(sig[name] for name in ("phy_tx_data_o", "phy_tx_sop_o", "phy_tx_eop_o", "phy_tx_dllp_o",
+                                        "phy_tx_last_dws_o"))
+
+
 async def turn_off_with_nak_owed(harness, pm, port, hold_at):
     """One PME_Turn_Off held on phy_tx (before its first beat is taken, or after the first of its two
     beats) while the endpoint asks for ASPM L1 and the port owes PM_Active_State_Nak. Returns the problems
@@ -434,8 +452,7 @@ async def turn_off_with_nak_owed(harness, pm, port, hold_at):
     changed = []
 
     def watch(sig, taken):
-        beat = tuple(sig[name] for name in ("phy_tx_data_o", "phy_tx_sop_o", "phy_tx_eop_o", "phy_tx_dllp_o",
-                                            "phy_tx_last_dws_o"))
+        beat = tx_beat(sig)
         if waiting[0] is not None and beat != waiting[0]:
             changed.append(phy.now)
         waiting[0] = None if taken else beat
@@ -464,6 +481,14 @@ async def turn_off_with_nak_owed(harness, pm, port, hold_at):
     phy.tx_stall_probability = 0.0
     phy.on_tx_beat.remove(watch)
     released = now_ns()
+    return await answered_once(harness, port, what, first, entries, naks, released, offered, changed)
+
+
+async def answered_once(harness, port, what, first, entries, naks, released, offered, changed):
+    """After the release, exactly one PME_Turn_Off and one PM_Active_State_Nak from the root port, and no
+    L1 entry. Returns the problems found."""
+    phy = harness.phy(port)
+    clock = link_clock(harness)
 
     # the endpoint stops asking before the hold-off ends, so a later Nak answers no new request
     try:
@@ -471,7 +496,7 @@ async def turn_off_with_nak_owed(harness, pm, port, hold_at):
     except AssertionError:
         phy.ep_cancel_l1()
     await wait_until(lambda: any(is_turn_off(record) for record in phy.tx_log[first:]), clock, 4000,
-                     f"{what}: PME_Turn_Off on phy_tx after the release")
+                     f"{what}: PME_Turn_Off on phy_tx after the release\n  {pm_trace(phy)}")
     await Timer(2, "us")
 
     sent = messages_sent(phy, first)
@@ -479,7 +504,7 @@ async def turn_off_with_nak_owed(harness, pm, port, hold_at):
     nak_records = [record for record in sent if record.tlp.msg_code == MSG_PM_AS_NAK]
     problems = []
     if len(turn_offs) != 1 or len(nak_records) != 1:
-        problems.append(f"{what}, transmit path released at {released:.0f} ns: {len(turn_offs)} PME_Turn_Off and "
+        problems.append(f"{what}, released at {released:.0f} ns: {len(turn_offs)} PME_Turn_Off and "
                         f"{len(nak_records)} PM_Active_State_Nak on phy_tx, expected one each ({describe(sent)})")
     codes = [record.tlp.msg_code for record in sent]
     twice = sorted({code for code in codes if codes.count(code) > 1} - {MSG_PME_TURN_OFF})
@@ -500,11 +525,170 @@ async def turn_off_with_nak_owed(harness, pm, port, hold_at):
     return problems
 
 
-@cocotb.test(timeout_time=200, timeout_unit="us")
+async def sent_within(condition, clock, cycles):
+    edge = RisingEdge(clock)
+    for _ in range(cycles):
+        if condition():
+            return True
+        await edge
+    return condition()
+
+
+async def turn_off_with_replay_full(harness, pm, port, reads):
+    """The endpoint withholds its Acks while MMIO writes fill the replay buffer and the given number of
+    MMIO reads queue behind them, so a PME_Turn_Off requested then waits to be taken, and the endpoint asks
+    for ASPM L1 meanwhile. Once the Acks flow exactly one PME_Turn_Off and one PM_Active_State_Nak reach
+    the endpoint, every write once and in order, and every read returns its data. Returns the problems
+    found."""
+    phy = harness.phy(port)
+    clock = link_clock(harness)
+    what = f"PME_Turn_Off behind a full replay buffer and {reads} reads"
+    axi, size, bar = await harness.target(port)
+    pcie = bar_base(harness, port, bar)
+    region = harness.region(port, bar)
+    replay_bytes = harness.params.replay_bytes
+    fill_count = replay_bytes * 3 // 4 // FILL_WRITE_BYTES
+    small_limit = replay_bytes // SMALL_FOOTPRINT_MIN
+    assert SMALL_BASE >= FILL_BASE + fill_count * FILL_WRITE_BYTES and \
+        READ_BASE >= SMALL_BASE + SMALL_STRIDE * small_limit and READ_BASE + READ_STRIDE * reads <= size, \
+        "stimulus: BAR too small"
+
+    # a replay timer longer than the whole hold, so the port never replays the filler
+    replay_timeout = harness.model.apb.value(rm.port_reg(port, REPLAY_TIMEOUT))
+    await harness.set_port_reg(port, REPLAY_TIMEOUT, 0xffff)
+    await wait_until(lambda: not phy.dll.ack_owed and not phy.rx_beats and not phy.rx_pending
+                     and phy.ack_delivered_seq == (phy.wire_next_seq - 1) % SEQ_MOD, clock, 4000,
+                     f"{what}: every root port TLP acknowledged before the hold")
+    await harness.env.cycles_link(16)
+    first = len(phy.tx_log)
+    entries = phy.l1_entries
+    naks = phy.ep_pm_naks
+    writes = []
+    loads = []
+    offered = []
+    waiting = [None]
+    changed = []
+
+    def watch(sig, taken):
+        beat = tx_beat(sig)
+        if waiting[0] is not None and beat != waiting[0]:
+            changed.append(phy.now)
+        waiting[0] = None if taken else beat
+        if message_code(sig) == MSG_PME_TURN_OFF:
+            offered.append((phy.now, taken))
+
+    phy.on_tx_beat.append(watch)
+
+    def write_positions(write):
+        """Positions in phy.tx_log of the MWr TLPs of one write since the start, and the bytes they carry."""
+        low = pcie + write["offset"]
+        high = low + len(write["payload"])
+        positions = []
+        carried = []
+        for position in range(first, len(phy.tx_log)):
+            tlp = phy.tx_log[position].tlp
+            if tlp.fmt_type in rm.MEM_WRITE_TYPES and low <= tlp.address < high:
+                positions.append(position)
+                carried += request_bytes(tlp)
+        return positions, sorted(carried) == list(range(low, high))
+
+    def start_write(offset, length):
+        write = {"offset": offset, "payload": harness.rng.randbytes(length), "resp": None}
+        writes.append(write)
+
+        async def issue():
+            write["resp"] = (await harness.write(axi + offset, write["payload"], awid=WRITE_ID)).resp
+
+        write["task"] = cocotb.start_soon(issue())
+        return write
+
+    def start_read(offset, ident):
+        read = {"offset": offset, "resp": None, "data": None}
+        loads.append(read)
+
+        async def issue():
+            result = await harness.read(axi + offset, 4, arid=ident)
+            read["resp"], read["data"] = result.resp, bytes(result.data)
+
+        read["task"] = cocotb.start_soon(issue())
+
+    # Acks held from here, three quarters of the replay buffer filled at once
+    phy.ep_withhold_acks()
+    fill = [start_write(FILL_BASE + index * FILL_WRITE_BYTES, FILL_WRITE_BYTES) for index in range(fill_count)]
+    await wait_until(lambda: all(write_positions(write)[1] for write in fill), clock, 20000,
+                     f"{what}: the {fill_count} writes filling three quarters of the replay buffer on phy_tx")
+
+    # then one-dword writes, one at a time, until one is not sent for want of replay room
+    stuck = None
+    for index in range(small_limit):
+        write = start_write(SMALL_BASE + index * SMALL_STRIDE, 4)
+        if not await sent_within(lambda: write_positions(write)[1], clock, SENT_WAIT_CYCLES):
+            stuck = write
+            break
+        await write["task"]
+    assert stuck is not None, f"stimulus: {len(writes)} writes sent with Acks withheld and the replay buffer not full"
+    credits = phy.dll.fc["P"]
+    assert all((credit.rx_allocated - credit.rx_received) % credit.modulus for credit in credits) and \
+        phy.dll.update_due["P"] is None, f"stimulus: write {len(writes) - 1} waits for posted credits, not replay room"
+    await sent_within(lambda: stuck["resp"] is not None, clock, SENT_WAIT_CYCLES)
+
+    # reads behind it, which PME_Turn_Off need not wait for
+    for index in range(reads):
+        start_read(READ_BASE + index * READ_STRIDE, READ_ID + index)
+    await harness.env.cycles_link(SENT_WAIT_CYCLES)
+    filled = now_ns()
+
+    # the request, then the ASPM L1 request, which meets TLPs unacknowledged
+    await harness.apb_write(rm.port_reg(port, PME_CTRL), 0x1)
+    pm.turn_off(port)
+    await harness.env.cycles_link(2 * TURN_OFF_BOUND_CYCLES)
+    assert pm.aspm_l1_response(port, tlp_waiting=True, unacknowledged=True) == "nak"
+    requests = requests_received(phy, DllpType.PM_ACT_ST_REQ_L1)
+    phy.ep_request_l1("aspm")
+    await wait_until(lambda: requests_received(phy, DllpType.PM_ACT_ST_REQ_L1) > requests, clock, 4000,
+                     f"{what}: PM_Active_State_Request_L1 on phy_rx")
+    await harness.env.cycles_link(NAK_OWED_CYCLES)
+    early = messages_sent(phy, first) + [record for record in phy.tx_log[first:]
+                                         if record.tlp.fmt_type in rm.MEM_READ_TYPES]
+    assert not early and not write_positions(stuck)[0], \
+        f"stimulus: the waiting write or {describe(early)} sent with the replay buffer full"
+    phy.ep_withhold_acks(False)
+    released = now_ns()
+    problems = await answered_once(harness, port, what, first, entries, naks, released, offered, changed)
+    phy.on_tx_beat.remove(watch)
+
+    # every write sent once and in order and every read answered, each with its own data
+    for request in writes + loads:
+        await with_timeout(request["task"], 20, "us")
+    order = []
+    for write in writes:
+        positions, whole = write_positions(write)
+        sent_bytes = sum(len(request_bytes(phy.tx_log[position].tlp)) for position in positions)
+        if not whole or sent_bytes != len(write["payload"]):
+            problems.append(f"{what}: write at {write['offset']:#x} of {len(write['payload'])} bytes sent as "
+                            f"{sent_bytes} bytes in {len(positions)} TLPs")
+        data = bytes(region[write["offset"]:write["offset"] + len(write["payload"])])
+        if write["resp"] != OKAY or data != write["payload"]:
+            problems.append(f"{what}: write at {write['offset']:#x} answered {write['resp']} or other data")
+        order.append(min(positions, default=None))
+    if None not in order and order != sorted(order):
+        problems.append(f"{what}: writes on phy_tx out of their AW order")
+    wrong = [read["offset"] for read in loads
+             if read["resp"] != OKAY or read["data"] != bytes(region[read["offset"]:read["offset"] + 4])]
+    if wrong:
+        problems.append(f"{what}: {len(wrong)} reads answered with an error or other data, the first at {wrong[0]:#x}")
+    harness.log.info("%s: %d writes sent with Acks withheld, replay buffer full at %.0f ns, Acks released at "
+                     "%.0f ns", what, len(writes) - 1, filled, released)
+    await harness.set_port_reg(port, REPLAY_TIMEOUT, replay_timeout)
+    return problems
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_turn_off_with_nak_owed(dut):
     """The PHY holds phy_tx_ready low while a PME_Turn_Off is offered, before its first beat is taken and
-    again after it, and the endpoint asks for ASPM L1 meanwhile. After the release exactly one PME_Turn_Off
-    and one PM_Active_State_Nak reach the endpoint each time."""
+    again after it, and then the endpoint withholds its Acks until the replay buffer is full and the data
+    link layer does not take the PME_Turn_Off offered to it. The endpoint asks for ASPM L1 meanwhile. After
+    the release exactly one PME_Turn_Off and one PM_Active_State_Nak reach the endpoint each time."""
     harness = Harness(dut)
     await harness.start()
     pm = PmModel(harness.model)
@@ -512,8 +696,13 @@ async def test_turn_off_with_nak_owed(dut):
     await configure_pm(harness, port, aspm=2, l1ss=0, l1_idle=32)
     await Timer(1, "us")
     problems = []
-    for hold_at in ("first", "second"):
-        problems += await turn_off_with_nak_owed(harness, pm, port, hold_at)
+    # the transmit path ahead of the replay buffer holds a few TLPs, how many is not specified, so the
+    # full replay buffer is tried with 0 to READS_BEHIND_MAX reads queued behind the last write
+    for hold_at in ["first", "second"] + list(range(READS_BEHIND_MAX + 1)):
+        if isinstance(hold_at, int):
+            problems += await turn_off_with_replay_full(harness, pm, port, hold_at)
+        else:
+            problems += await turn_off_with_nak_owed(harness, pm, port, hold_at)
         await poll_to_ack(harness, port)
         # past the hold-off of the last PM_Active_State_Nak
         await Timer(ASPM_NAK_HOLD_OFF * LINK_NS, "ns")
