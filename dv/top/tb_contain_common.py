@@ -33,6 +33,10 @@ BEAT = rm.HOST_BYTES
 WATCHDOG_NS = 200_000
 ANSWER_NS = 20_000
 
+# the block refuses the part of a load past its owed limits until a trigger, and nothing it holds is
+# answered before then, so a pause this long in the handshakes means the load has gone as far as it can
+LOAD_QUIET_NS = 500
+
 
 class ContainHarness(Harness):
     """Harness whose scoreboard also knows the containment rules, with watches on the link disable
@@ -349,13 +353,22 @@ async def fill_reads(harness, address, beats_each, count, first_id=0x40, same_id
     return tasks
 
 
-async def accepted(harness, channel, count, after=None, timeout_ns=50_000):
+async def accepted(harness, channel, count, after=None, timeout_ns=50_000, quiet_ns=None):
+    """Waits for count handshakes on the channel. With quiet_ns it gives up as soon as no handshake has
+    come for that long, for a load the block may refuse in part."""
     start = now_ns() if after is None else after
     deadline = now_ns() + timeout_ns
+    last_seen = None
+    last_change = now_ns()
     while now_ns() < deadline:
         seen = sum(1 for event in harness.sb.axi.events if event.channel == channel and event.time >= start)
         if seen >= count:
             return
+        if seen != last_seen:
+            last_seen = seen
+            last_change = now_ns()
+        elif quiet_ns is not None and now_ns() - last_change >= quiet_ns:
+            raise AssertionError(f"only {seen} of {count} {channel.upper()} handshakes, none for {quiet_ns} ns")
         await RisingEdge(harness.dut.aclk_i)
     raise AssertionError(f"only {seen} of {count} {channel.upper()} handshakes within {timeout_ns} ns")
 
@@ -435,7 +448,7 @@ class Load:
             place = address + index * self.burst * BEAT
             self.reads.append(cocotb.start_soon(harness.read(place, beats * BEAT, arid=0x40)))
         try:
-            await accepted(harness, "ar", len(counts), after=start, timeout_ns=5000)
+            await accepted(harness, "ar", len(counts), after=start, timeout_ns=5000, quiet_ns=LOAD_QUIET_NS)
         except AssertionError:
             harness.log.warning("the victim port took only part of the reads before the trigger")
 
@@ -472,7 +485,7 @@ class Load:
             plan.append(("spare", spare + 0x8000, spare_beats, 0x22, 5))
         self.issuing = cocotb.start_soon(self._issue(plan))
         try:
-            await accepted(harness, "aw", len(plan) + 1, after=start, timeout_ns=5000)
+            await accepted(harness, "aw", len(plan) + 1, after=start, timeout_ns=5000, quiet_ns=LOAD_QUIET_NS)
         except AssertionError:
             harness.log.warning("not every AW of the load was accepted before the trigger")
 
