@@ -7,11 +7,24 @@ from tb_dma_lib import PAGE, DmaHarness, wait_reads
 
 WRITE_TARGET = 0.95
 READ_TARGET = 0.90
-WRITES = 400
-READS = 240
-NEIGHBOUR_READS = 160
-SETTLE = 40
 MEMORY_LATENCY = 200
+
+# a window of 200 equal TLPs moves the share in steps of 0.5% of capacity, which resolves either target
+WINDOW = 200
+TAIL = 8
+
+# writes are measured from past the 32 posted header credits the block advertises, so the credits
+# banked at link up are spent and the window sees credits come back at the rate writes retire
+WRITE_WARMUP = 40
+WRITES = WRITE_WARMUP + WINDOW + TAIL
+
+# a read completion is 512 bytes, so one TLP a read, and the read pipeline is full once the first
+# completions arrive, 200 host cycles after the first AR; 16 completions take about three times that
+READ_WARMUP = 16
+READS = READ_WARMUP + WINDOW + TAIL
+
+# a neighbour at x1 carries a quarter of the completions in the same time, so it stays busy as long
+SLOW_READS = READS // 4
 
 
 def report(line):
@@ -25,13 +38,13 @@ def wire_bytes(tlp):
 
 
 def write_share(phy, count):
-    """Delivered 256-byte writes over the TLP capacity of the link model's receive side, between the
-    SETTLE-th and the count-SETTLE-th write."""
+    """Delivered 256-byte writes over the TLP capacity of the link model's receive side, over the
+    WINDOW writes after the warm-up."""
     records = [record for record in phy.rx_log if record.tlp.fmt_type in rm.MEM_WRITE_TYPES
                and record.t_last is not None and len(record.tlp.data) == 256]
     records.sort(key=lambda record: record.t_last)
     assert len(records) >= count, f"{len(records)} writes crossed the link, {count} sent"
-    start, end = records[SETTLE].t_last, records[count - SETTLE].t_last
+    start, end = records[WRITE_WARMUP].t_last, records[WRITE_WARMUP + WINDOW].t_last
     delivered = sum(1 for record in records if start < record.t_last <= end)
     return delivered / phy.capacity(start, end, wire_bytes(records[0].tlp))
 
@@ -41,8 +54,8 @@ def completion_share(phy, since=0.0):
     steady part of the stream."""
     records = [record for record in phy.tx_log if record.tlp.is_completion() and record.t_first >= since]
     records.sort(key=lambda record: record.t_last)
-    assert len(records) > 2 * SETTLE, f"only {len(records)} completions"
-    start, end = records[SETTLE].t_last, records[-SETTLE].t_last
+    assert len(records) > READ_WARMUP + WINDOW, f"only {len(records)} completions"
+    start, end = records[READ_WARMUP].t_last, records[READ_WARMUP + WINDOW].t_last
     carried = sum(wire_bytes(record.tlp) for record in records if start < record.t_last <= end)
     return carried / ((end - start) * phy.rate / LINK_CLK_NS)
 
@@ -87,7 +100,7 @@ async def test_read_throughput(dut):
         harness.image.fill(harness.high(port), 32 * PAGE)
     results = []
     start = harness.env.phy[0].now
-    await read_stream(harness, 0, NEIGHBOUR_READS)
+    await read_stream(harness, 0, READS)
     share = completion_share(harness.env.phy[0], since=start)
     report(f"perf: read completions port0 alone {100 * share:.1f}%")
     results.append(("port 0 alone", share))
@@ -117,8 +130,8 @@ async def test_read_throughput_neighbour_slow(dut):
 
     slow.set_link_rate(4, 1)
     start = harness.env.phy[0].now
-    await Combine(cocotb.start_soon(read_stream(harness, 0, NEIGHBOUR_READS)),
-                  cocotb.start_soon(read_stream(harness, 1, 40)))
+    await Combine(cocotb.start_soon(read_stream(harness, 0, READS)),
+                  cocotb.start_soon(read_stream(harness, 1, SLOW_READS)))
     share = completion_share(harness.env.phy[0], since=start)
     report(f"perf: read completions port0 with port1 at x1 {100 * share:.1f}%")
     results.append(("port 1 at x1", share))
@@ -127,7 +140,7 @@ async def test_read_throughput_neighbour_slow(dut):
     start = harness.env.phy[0].now
     slow.tx_stall_probability = 1.0
     stalled = cocotb.start_soon(read_stream(harness, 1, 40))
-    await read_stream(harness, 0, NEIGHBOUR_READS)
+    await read_stream(harness, 0, READS)
     share = completion_share(harness.env.phy[0], since=start)
     report(f"perf: read completions port0 with port1 stalled {100 * share:.1f}%")
     results.append(("port 1 stalled", share))
