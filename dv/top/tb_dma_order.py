@@ -9,7 +9,11 @@ from axi_mem import pause_generator
 from tb_common import seed_from_env
 from tb_dma_lib import MSI_BASE, PAGE, DmaHarness, wait_reads
 
-RANDOM_OPS = int(os.environ.get("ONX_DMA_OPS", "80"))
+# 60 operations a port send every kind of request below on seeds 1 and 2, all but one kind on both ports,
+# and outlast the six memory backpressure changes; 40 left two kinds out on seed 2. The test fails when
+# a kind is missing.
+RANDOM_OPS = int(os.environ.get("ONX_DMA_OPS", "60"))
+KINDS = ("write", "read", "ido_read", "readback", "zero_length", "msi", "unsupported", "intx")
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -252,26 +256,35 @@ async def test_random_traffic(dut):
                 address = base + 8 * PAGE + rng.randrange(8 * PAGE - size)
                 dma.write(address, rng.randbytes(size), attr=attr, tc=tc)
                 last_write = (address, size)
+                kind = "write"
             elif choice < 0.7:
                 size = rng.randint(1, 2048)
                 reads += await dma.read(base + rng.randrange(8 * PAGE - size), size, attr=attr, tc=tc)
+                kind = "read"
             elif choice < 0.75:
                 size = rng.randint(1, 512)
                 reads += await dma.read(base + rng.randrange(8 * PAGE - size), size, attr=attr | TlpAttr.IDO, tc=tc,
                                         requester_id=dma.other_requester(rng.randint(1, 7)))
+                kind = "ido_read"
             elif choice < 0.85 and last_write:
                 address, size = last_write
                 readback = await dma.read(address, size, attr=attr, tc=tc)
                 await wait_reads(readback)
                 reads += readback
+                kind = "readback"
             elif choice < 0.9:
                 reads.append(await dma.read_tlp(base + rng.randrange(8 * PAGE), 0))
+                kind = "zero_length"
             elif choice < 0.95:
                 dma.msi(MSI_BASE + 0x80 * port + 4 * rng.randrange(16), rng.getrandbits(32))
+                kind = "msi"
             elif choice < 0.97:
                 reads.append(await dma.read_tlp((1 << 48) + rng.randrange(1 << 20) * 4, 4))
+                kind = "unsupported"
             else:
                 dma.intx(rng.randrange(4), rng.random() < 0.5)
+                kind = "intx"
+            counts[port, kind] = counts.get((port, kind), 0) + 1
             if rng.random() < 0.2:
                 await Timer(rng.randint(10, 500), "ns")
         await wait_reads(reads, timeout_us=400)
@@ -290,9 +303,13 @@ async def test_random_traffic(dut):
             env.mem.set_backpressure(aw=probability, w=probability * rng.random(), ar=probability)
             env.mem.b_delay = rng.choice([0, 0, 100])
 
+    counts = {}
     knob_task = cocotb.start_soon(knobs())
     await Combine(*[cocotb.start_soon(traffic(port)) for port in harness.ports])
     knob_task.cancel()
+    harness.log.info("requests of each kind by port: %s", dict(sorted(counts.items())))
+    missing = [kind for kind in KINDS if not any(counts.get((port, kind)) for port in harness.ports)]
+    assert not missing, f"seed {seed} sent no request of kind {', '.join(missing)}"
     env.mem.set_backpressure()
     env.mem.b_delay = 0
     checker = await harness.finish_dma(timeout_us=300)
