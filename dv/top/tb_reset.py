@@ -85,8 +85,9 @@ async def domain_reset(dut, domain):
     await harness.start()
     targets = await places(harness)
     victim = harness.ports[0]
+    # a few round trips, so requests are in flight at every stage when the reset comes
     traffic = Traffic(harness, targets)
-    await Timer(3, "us")
+    await Timer(1500, "ns")
 
     clock, reset, _ = CLOCKS[domain]
     clock = getattr(dut, clock)
