@@ -1,13 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each
-finding below was shown with a failing case, and the plan was changed before the RTL was written. A second
-review of the plan added the S rows, and a review of the landed RTL against the containment invariant
-added the T rows, each fixed at its cause. A later review of the landed RTL against the ordering, flow
-control and power management rules added the U rows. The last column names the test that covers the case, as
-``suite`` test name, where a suite is a folder of ``dv/unit`` or ``dv/top``. A row whose test has not landed
-says so.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding
+below was shown with a failing case, and the plan was changed before the RTL was written. A second review of
+the plan added the S rows, and a review of the landed RTL against the containment invariant added the T rows,
+each fixed at its cause. A later review of the landed RTL against the ordering, flow control and power
+management rules and the sign-off constraints added the U rows. The last column names the test that covers the
+case, as ``suite`` test name, where a suite is a folder of ``dv/unit`` or ``dv/top``. A row whose test has not
+landed says so.
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +222,7 @@ says so.
      - protocol violation
      - The inserter reports the code of the message it takes, and the shell books the done by that code.
        The code stays fixed from the start to the done, which an assertion checks.
-     - ``top`` test_review test_turn_off_with_nak_owed
+     - ``pm`` test_turn_off_with_nak_owed, ``top`` test_review test_turn_off_with_nak_owed
    * - U6
      - A steady stream of MMIO requests issued after the write to ``PME_CTRL.TURN_OFF`` kept the outbound
        path from draining, so PME_Turn_Off waited without limit.
@@ -231,3 +231,11 @@ says so.
        and sends the message once they have retired and a posted header credit is shown. Later posted
        TLPs are held from then on, and non-posted requests and completions do not hold the message.
      - ``top`` test_review test_pme_turn_off_in_request_stream
+   * - U7
+     - A synchronizer or RAM read register of a crossing wrapper is renamed. The SDC matched crossing
+       endpoints by register name, so the crossing lost its bound and timing still passed.
+     - timing escape
+     - The SDC lists every crossing wrapper in the elaborated hierarchy and stops with an error naming
+       each wrapper none of whose bound registers it finds.
+     - ``make sta`` and the synthesis step of ``make pnr`` on a copy of the RTL with the first stage of
+       ``onx_sync`` renamed, which stop with that error, and the same runs on the RTL, which pass
