@@ -881,17 +881,20 @@ A request made while
 the data link is down, or still waiting when the data link goes down or the port is contained, is dropped.
 A request made while the link is in L1 first takes the link out of L1.
 
-PME_Turn_Off is a posted request. It leaves after every TLP of every memory write whose B response was
-given before the APB write of ``PME_CTRL.TURN_OFF`` completed, however long the endpoint withholds posted
-credits, and it waits for nothing else. When the request reaches the link side, the port records the end
-of its outbound posted queue. The message is sent once every posted TLP up to that point has been handed
-to the data link layer and the port holds a posted header credit. Non-posted requests, completions and
-every request accepted after the write do not hold it, and their order against the message is free.
+PME_Turn_Off is a posted request. It leaves after every TLP of every memory write whose B handshake on
+``s_axi`` came before the APB write of ``PME_CTRL.TURN_OFF`` completed, however long the endpoint withholds
+posted credits. When the request reaches the link side, the port records the end of its outbound posted
+queue, and the message is sent once every posted TLP up to that point has been handed to the data link
+layer and the port holds a posted header credit for the message. The record can also take in writes
+accepted in the few host cycles while the request crosses, and for a request made in L1 the writes
+accepted before the link has left L1. Non-posted requests, completions and every other request accepted
+after the write do not hold it, and their order against the message is free.
 
 With ``phy_tx_ready_i`` high and no replay under way, the first beat of PME_Turn_Off is on ``phy_tx`` at
-most 128 link cycles after the latest of three events: the APB write completing, the last beat on
-``phy_tx`` of the last posted TLP it waits for, and the receipt of the UpdateFC (or InitFC) that gives
-the posted header credit it needs. A steady stream of later requests does not stretch this bound.
+most 128 link cycles after the latest of three events: the first link clock edge after the APB write
+completed, the last beat on ``phy_tx`` of the last posted TLP it waits for, and the receipt of the UpdateFC
+(or InitFC) that gives the posted header credit it needs. A steady stream of later requests does not
+stretch this bound.
 
 After PME_Turn_Off has been sent, the port waits ``PME_CTRL.TO_TIMEOUT`` x 100 microseconds for the
 PME_TO_Ack. A value of 0 (the reset value) selects 10 ms. The time is counted in link cycles, 50,000 to
