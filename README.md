@@ -60,8 +60,10 @@ microarchitecture is in `doc/architecture.rst`, the plan review in `doc/design_r
 
 | Command | What it does |
 |---|---|
-| `make lint elab coverage formal` | The CI test command: Verilator -Wall and slang on four builds that cover every parameter value, Yosys elaboration checks (no latch, loop, undriven or multiply driven net), the unit and top-level tests with line, branch and cover-point coverage, and SymbiYosys proofs |
-| `make mutants` | Applies each planted fault in `dv/mutants/mutants.tsv` to a copy of `rtl/` and runs its test |
+| `make ci` | The CI test command: `make lint elab coverage formal mutants` stage by stage, printing the time of each and stopping at the first that fails |
+| `make lint`, `make elab` | Verilator -Wall and slang, and Yosys elaboration checks (no latch, loop, undriven or multiply driven net), on four builds that cover every parameter value, side by side |
+| `make mutants` | Applies each planted fault in `dv/mutants/mutants.tsv` to a copy of `rtl/` and runs its test, stopping at the test's first failing case. The unmutated runs share the builds of `make coverage`, and with ccache installed a mutant's build recompiles only the objects its change touched |
+| `make formal` | The SymbiYosys proofs, side by side, each with its own time limit in its `.sby` file |
 | `make test` | The unit and top-level tests without coverage |
 | `make coverage` | The same tests with Verilator line, branch and cover-point coverage (`make test COVERAGE=1`), then `make coverage-report`, which merges the runs, takes out the functions listed with their reasons in `dv/cover/exclusions.tsv`, and fails under 90% of line or branch source lines or on a cover point never hit. CI runs it in place of `make test`, since it is the same tests with collection |
 | `make model` | rumur model checks of the data link layer, outside CI |
@@ -77,10 +79,13 @@ writes and reads, and error cases (completion timeouts, data link faults, unsupp
 write). The four-port build also runs containment and INTx cases, and the 32-tag build the tag-width test.
 The same four builds are linted and elaborated.
 
-`.ci/run` creates a Python virtual environment from `dv/requirements.txt` (cocotb 2.1.0, cocotbext-axi
-0.1.28, cocotbext-apb 1.1.0, cocotbext-pcie 0.2.16) and runs the CI test command and the mutants. Verilator
-5.052 with verilator_coverage, slang, Yosys with yosys-slang and SymbiYosys with yices, bitwuzla and abc are
-expected on the path, and rumur (the Debian package) for `make model`.
+`.ci/run` installs ccache from Debian's packages when it is missing, creates a Python virtual environment
+from `dv/requirements.txt` (cocotb 2.1.0, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, cocotbext-pcie 0.2.16)
+and runs `make ci`. Verilator 5.052 with verilator_coverage, slang, Yosys with yosys-slang and SymbiYosys
+with yices, bitwuzla and abc are expected on the path, and rumur (the Debian package) for `make model`.
+Verilator builds split their C++ into pieces of 5,000 statements, and the top-level builds make public only
+the ports and the gate enables that the tests read (`dv/top/onx_top_public.vlt`) in place of cocotb's
+every-signal default, which together roughly halve the compile time.
 
 ## Measured results
 
@@ -166,10 +171,12 @@ Weaknesses found by tests, proofs or reasoning:
   an Ack becomes owed, which its own check `pm_l1_only_quiet` does not allow. A partner in the L1 handshake
   sends no TLP, so this needs a non-compliant partner. The `pm` proof holds with the drop rule exempted once
   the PHY has reported entry, and the twin `pm_free` is kept as an expected failure.
-- If a PM_Active_State_Nak becomes owed while a PME_Turn_Off beat is held by the data link layer, the power
-  manager books that beat as the Nak, so the Nak is not sent and PME_Turn_Off is sent twice.
-- PME_Turn_Off waits for the whole outbound path to drain, so withheld non-posted credits or a steady stream
-  of later requests delay it without limit. Software's own timeout covers that case.
+- The PME_Turn_Off record is taken when the link side offers the message, so a request made in L1 also
+  waits for the writes accepted before the link has left L1, and every earlier write is in the record only
+  because its burst pointer leaves the host side at least three host cycles before the request does. The
+  top-level test of the message after a Nak became owed reaches the fault it covers through the depth of
+  the data link layer's transmit queue, which the specification does not give, so it tries 0 to 3 queued
+  reads.
 - The specification does not decide between the least L1.2 stay and following an endpoint's CLKREQ# within
   5 always-on cycles when the endpoint asserts CLKREQ# early in the stay, and does not give the exit time
   for an exit cause that arrives before the port has sampled CLKREQ# high. The physical-layer model accepts
@@ -201,9 +208,10 @@ Weaknesses found by tests, proofs or reasoning:
   decide), D3hot has no effect on forwarding, and the port's own errors never reach Root Error Status.
 - The IDO check compares a read against every unretired posted TLP of the port, including messages.
 - Relaxed-ordering completions can pass only the eight posted bursts that the outbound arbiter tracks.
-- The SDC finds the crossing endpoints by register names in `rtl/lib`, so renaming them removes their
-  bounds without warning. The idle-gap tests find the host clock gates by instance name, so renaming them
-  makes those tests fail at start.
+- The SDC counts the crossing wrappers in the hierarchy file that the flow's synthesis writes
+  (`1_1_yosys_canonicalize.rtlil`) and relies on synthesis naming each wrapper's module after its instance,
+  so `make sta` and `make power` need that file beside the netlist. The idle-gap tests find the host clock
+  gates by instance name, so renaming them makes those tests fail at start.
 - The host-clock gates of a port close only while its link is in L1, because the link side fills and
   drains the port's queues, and the shared gate only while every port's gate is closed. An idle port in L0
   keeps its host units clocked.
