@@ -119,41 +119,63 @@ class AxiMem:
         self.reset_active_level = reset_active_level
         self.resets = 0
         self._tasks = []
-        cocotb.start_soon(self._count())
+        self._responding = False
         cocotb.start_soon(self._monitor(self.b_monitor, "B"))
         if self.has_read:
             cocotb.start_soon(self._monitor(self.r_monitor, "R"))
         self._start_processes()
-        if reset is not None:
-            cocotb.start_soon(self._watch_reset())
+        cocotb.start_soon(self._run())
 
     def _start_processes(self):
-        self._tasks = [cocotb.start_soon(self._write_process()), cocotb.start_soon(self._b_process())]
+        self._tasks = [cocotb.start_soon(self._write_process())]
         if self.has_read:
-            self._tasks += [cocotb.start_soon(self._read_process()), cocotb.start_soon(self._r_process())]
+            self._tasks.append(cocotb.start_soon(self._read_process()))
+        self._responding = True
 
-    async def _watch_reset(self):
-        # a reset of the manager drops every burst in progress, so nothing stale is answered later
+    async def _run(self):
+        # One coroutine a cycle counts the cycle, watches the reset and answers what is due, in the
+        # order separate coroutines for each would take once the first reset has restarted them.
         edge = RisingEdge(self.clock)
+        read_reset = None
+        if self.reset is not None:
+            raw = getattr(self.reset, "_handle", None)
+            if raw is not None and hasattr(raw, "get_signal_val_binstr"):
+                binstr = raw.get_signal_val_binstr
+                read_reset = lambda: int(binstr(), 2)  # noqa: E731
+            else:
+                read_reset = lambda: int(self.reset.value)  # noqa: E731
+        active_level = bool(self.reset_active_level)
         asserted = False
         while True:
             await edge
-            level = bool(int(self.reset.value)) == bool(self.reset_active_level)
-            if level and not asserted:
-                for task in self._tasks:
-                    task.cancel()
-                self._tasks = []
-                self.b_pending.clear()
-                self.r_pending.clear()
-                self.id_last_b.clear()
-                self.id_last_r.clear()
-                self.outstanding_writes = 0
-                self.outstanding_reads = 0
-                self.resets += 1
-                self._log("RESET")
-            elif asserted and not level:
-                self._start_processes()
-            asserted = level
+            self.cycle += 1
+            if read_reset is not None:
+                level = bool(read_reset()) == active_level
+                if level and not asserted:
+                    self._drop_all()
+                elif asserted and not level:
+                    self._start_processes()
+                asserted = level
+            if self._responding:
+                if self.b_pending:
+                    await self._b_due()
+                if self.has_read and self.r_pending:
+                    await self._r_due()
+
+    def _drop_all(self):
+        # a reset of the manager drops every burst in progress, so nothing stale is answered later
+        for task in self._tasks:
+            task.cancel()
+        self._tasks = []
+        self._responding = False
+        self.b_pending.clear()
+        self.r_pending.clear()
+        self.id_last_b.clear()
+        self.id_last_r.clear()
+        self.outstanding_writes = 0
+        self.outstanding_reads = 0
+        self.resets += 1
+        self._log("RESET")
 
     # configuration
 
@@ -186,12 +208,6 @@ class AxiMem:
             self.errors.append(message)
             self.log.error("%s", message)
             raise AssertionError(message)
-
-    async def _count(self):
-        edge = RisingEdge(self.clock)
-        while True:
-            await edge
-            self.cycle += 1
 
     def _due(self, latency, last_by_id, ident):
         due = self.cycle + latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
@@ -245,16 +261,13 @@ class AxiMem:
             due = self._due(self.write_latency + self.b_delay, self.id_last_b, ident)
             self.b_pending.append((due, len(self.log_entries), ident, bresp))
 
-    async def _b_process(self):
-        edge = RisingEdge(self.clock)
-        while True:
-            await edge
-            ready = sorted(item for item in self.b_pending if item[0] <= self.cycle)
-            for item in ready:
-                self.b_pending.remove(item)
-                _, _, ident, bresp = item
-                await self.b.send(self.b._transaction_obj(bid=ident, bresp=bresp))
-                self.outstanding_writes -= 1
+    async def _b_due(self):
+        ready = sorted(item for item in self.b_pending if item[0] <= self.cycle)
+        for item in ready:
+            self.b_pending.remove(item)
+            _, _, ident, bresp = item
+            await self.b.send(self.b._transaction_obj(bid=ident, bresp=bresp))
+            self.outstanding_writes -= 1
 
     async def _read_process(self):
         while True:
@@ -277,25 +290,22 @@ class AxiMem:
             due = self._due(self.read_latency, self.id_last_r, ident)
             self.r_pending.append((due, len(self.log_entries), ident, addr, length, size))
 
-    async def _r_process(self):
-        edge = RisingEdge(self.clock)
-        while True:
-            await edge
-            ready = sorted(item for item in self.r_pending if item[0] <= self.cycle)
-            for item in ready:
-                self.r_pending.remove(item)
-                _, _, ident, addr, length, size = item
-                rresp = AxiResp.OKAY
-                if self.rresp_for:
-                    rresp = self.rresp_for(addr, length, ident) or AxiResp.OKAY
-                addresses = self._burst_addresses(addr, length, size)
-                for index, beat_addr in enumerate(addresses):
-                    word = beat_addr & ~(self.byte_lanes - 1)
-                    data = self.mem.read(word, self.byte_lanes)
-                    beat = self.r._transaction_obj(rid=ident, rdata=int.from_bytes(data, "little"),
-                                                   rresp=rresp, rlast=int(index == length))
-                    await self.r.send(beat)
-                self.outstanding_reads -= 1
+    async def _r_due(self):
+        ready = sorted(item for item in self.r_pending if item[0] <= self.cycle)
+        for item in ready:
+            self.r_pending.remove(item)
+            _, _, ident, addr, length, size = item
+            rresp = AxiResp.OKAY
+            if self.rresp_for:
+                rresp = self.rresp_for(addr, length, ident) or AxiResp.OKAY
+            addresses = self._burst_addresses(addr, length, size)
+            for index, beat_addr in enumerate(addresses):
+                word = beat_addr & ~(self.byte_lanes - 1)
+                data = self.mem.read(word, self.byte_lanes)
+                beat = self.r._transaction_obj(rid=ident, rdata=int.from_bytes(data, "little"),
+                                               rresp=rresp, rlast=int(index == length))
+                await self.r.send(beat)
+            self.outstanding_reads -= 1
 
     async def _monitor(self, monitor, channel):
         while True:

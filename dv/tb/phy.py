@@ -1052,6 +1052,22 @@ def _value(handle):
         return int(text, 2)
 
 
+def _reader(handle):
+    """Reader of a signal's value as _value gives it. The bit string straight from the simulator
+    skips building a LogicArray, and anything but 0 and 1 takes the slow path."""
+    raw = getattr(handle, "_handle", None)
+    if raw is None or not hasattr(raw, "get_signal_val_binstr"):
+        return lambda: _value(handle)
+    binstr = raw.get_signal_val_binstr
+
+    def read():
+        try:
+            return int(binstr(), 2)
+        except ValueError:
+            return _value(handle)
+    return read
+
+
 class PhyBus:
     """Samples the packed per-port packet interface once a link cycle and drives the inputs of
     every port, so each vector is written exactly once a cycle."""
@@ -1071,6 +1087,8 @@ class PhyBus:
         self.phys = [None] * num_ports
         self.drive = {name: [PHY_INPUT_RESET.get(name, 0)] * num_ports for name in PHY_INPUTS}
         self.driven = {}
+        # fields of each input as last packed, so an unchanged vector is not packed again
+        self._packed_fields = {}
         self.cycle = 0
         self._task = None
 
@@ -1082,6 +1100,12 @@ class PhyBus:
             value = self._pack(name)
             self.inputs[name].value = value
             self.driven[name] = value
+            self._packed_fields[name] = self._fields_key(name)
+
+    def _fields_key(self, name):
+        if name == "phy_rx_error_i" and self.merge_nullify:
+            return (list(self.drive[name]), list(self.drive["phy_rx_nullify_i"]))
+        return list(self.drive[name])
 
     def _pack(self, name):
         width = PHY_INPUTS[name]
@@ -1099,30 +1123,73 @@ class PhyBus:
             self.initial()
             self._task = cocotb.start_soon(self._run())
 
+    def _drive_inputs(self):
+        drive = self.drive
+        packed = self._packed_fields
+        for name in self.input_names:
+            if name == "phy_rx_error_i" and self.merge_nullify:
+                key = (drive[name], drive["phy_rx_nullify_i"])
+                if packed.get(name) == key:
+                    continue
+                packed[name] = (list(key[0]), list(key[1]))
+            else:
+                fields = drive[name]
+                if packed.get(name) == fields:
+                    continue
+                packed[name] = list(fields)
+            value = self._pack(name)
+            if self.driven.get(name) != value:
+                self.inputs[name].value = value
+                self.driven[name] = value
+
     async def _run(self):
         from cocotb.triggers import RisingEdge
         from cocotb.simtime import get_sim_time
         edge = RisingEdge(self.clock)
+        read_valid = _reader(self.outputs["phy_tx_valid_o"])
+        # the other outputs the model needs every cycle, and the beat outputs it needs only with valid
+        side = [(name, _reader(handle)) for name, handle in self.outputs.items()
+                if name not in PHY_BEAT_OUTPUTS and name != "phy_tx_valid_o"]
+        beats = [(name, _reader(handle)) for name, handle in self.outputs.items() if name in PHY_BEAT_OUTPUTS]
+        lanes = {name: [(port * width, (1 << width) - 1) for port in range(self.num_ports)]
+                 for name, width in self.output_widths.items()}
+        valid_lanes = lanes["phy_tx_valid_o"]
+        side_lanes = [(name, lanes[name]) for name, _ in side]
+        beat_lanes = [(name, lanes[name]) for name, _ in beats]
+        idle_beat = {name: 0 for name, _ in beats}
+        side_last = None
+        side_fields = None
         while True:
             await edge
             self.cycle += 1
             now = get_sim_time("ns")
-            valid = _value(self.outputs["phy_tx_valid_o"])
-            sampled = {name: (_value(handle) if valid or name not in PHY_BEAT_OUTPUTS else 0)
-                       for name, handle in self.outputs.items()}
+            valid = read_valid()
+            side_values = tuple(read() for _, read in side)
+            if side_values != side_last:
+                side_last = side_values
+                side_fields = []
+                for port in range(self.num_ports):
+                    fields = {}
+                    for (name, port_lanes), value in zip(side_lanes, side_values):
+                        shift, mask = port_lanes[port]
+                        fields[name] = (value >> shift) & mask
+                    side_fields.append(fields)
+            beat_values = [read() for _, read in beats] if valid else None
             for phy in self.phys:
                 if phy is None:
                     continue
                 port = phy.port
-                fields = {}
-                for name, width in self.output_widths.items():
-                    fields[name] = (sampled[name] >> (port * width)) & ((1 << width) - 1)
+                shift, mask = valid_lanes[port]
+                fields = {"phy_tx_valid_o": (valid >> shift) & mask}
+                fields.update(side_fields[port])
+                if beat_values is None:
+                    fields.update(idle_beat)
+                else:
+                    for (name, port_lanes), value in zip(beat_lanes, beat_values):
+                        shift, mask = port_lanes[port]
+                        fields[name] = (value >> shift) & mask
                 phy.cycle(fields, now)
-            for name in self.input_names:
-                value = self._pack(name)
-                if self.driven.get(name) != value:
-                    self.inputs[name].value = value
-                    self.driven[name] = value
+            self._drive_inputs()
 
 
 class EndpointPort:
