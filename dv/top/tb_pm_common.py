@@ -1,3 +1,6 @@
+import itertools
+import weakref
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -229,15 +232,24 @@ async def ltr(harness, port, pm_model, snoop, no_snoop, cycles=4000):
                    f"port {port} LTR_STATUS {expected:#010x}")
 
 
+# records counted so far and their bursts, per physical-layer model
+_BURSTS_COUNTED = weakref.WeakKeyDictionary()
+
+
 def bursts_sent(phy):
     """AXI write bursts that the memory writes the endpoint has sent so far must become."""
-    total = 0
-    for record in phy.rx_log:
+    # the log only grows, and watchdogs call this every cycle, so only the new records are counted
+    log = phy.rx_log
+    counted, total = _BURSTS_COUNTED.get(phy, (0, 0))
+    if counted > len(log):
+        counted, total = 0, 0
+    for record in itertools.islice(log, counted, None):
         tlp = record.tlp
         if tlp.fmt_type in rm.MEM_WRITE_TYPES:
             addresses = request_bytes(tlp)
             start = min(addresses)
             total += len(rm.inbound_bursts(start, max(addresses) + 1 - start))
+    _BURSTS_COUNTED[phy] = (len(log), total)
     return total
 
 
