@@ -1126,8 +1126,9 @@ class PhyBus:
     def _drive_inputs(self):
         drive = self.drive
         packed = self._packed_fields
+        merged = "phy_rx_error_i" if self.merge_nullify else None
         for name in self.input_names:
-            if name == "phy_rx_error_i" and self.merge_nullify:
+            if name == merged:
                 key = (drive[name], drive["phy_rx_nullify_i"])
                 if packed.get(name) == key:
                     continue
@@ -1136,7 +1137,7 @@ class PhyBus:
                 fields = drive[name]
                 if packed.get(name) == fields:
                     continue
-                packed[name] = list(fields)
+                packed[name] = fields.copy()
             value = self._pack(name)
             if self.driven.get(name) != value:
                 self.inputs[name].value = value
@@ -1155,6 +1156,7 @@ class PhyBus:
                  for name, width in self.output_widths.items()}
         valid_lanes = lanes["phy_tx_valid_o"]
         side_lanes = [(name, lanes[name]) for name, _ in side]
+        side_reads = [read for _, read in side]
         beat_lanes = [(name, lanes[name]) for name, _ in beats]
         idle_beat = {name: 0 for name, _ in beats}
         side_last = None
@@ -1164,7 +1166,7 @@ class PhyBus:
             self.cycle += 1
             now = get_sim_time("ns")
             valid = read_valid()
-            side_values = tuple(read() for _, read in side)
+            side_values = [read() for read in side_reads]
             if side_values != side_last:
                 side_last = side_values
                 side_fields = []
@@ -1323,6 +1325,7 @@ class PhyModel:
         self.tx_ready = 0
         self.rx_bucket = 0.0
         self.rx_beats = deque()
+        self.rx_driving = False
         self.rx_packet = None
         self.rx_pending = deque()
         self.tx_pending = deque()
@@ -1987,6 +1990,10 @@ class PhyModel:
         drive = self.bus.drive
         port = self.port
         if beat is None:
+            # the fields already hold the idle values once a cycle without a beat has written them
+            if not self.rx_driving:
+                return
+            self.rx_driving = False
             drive["phy_rx_valid_i"][port] = 0
             drive["phy_rx_sop_i"][port] = 0
             drive["phy_rx_eop_i"][port] = 0
@@ -1994,6 +2001,7 @@ class PhyModel:
             drive["phy_rx_error_i"][port] = 0
             drive["phy_rx_nullify_i"][port] = 0
         else:
+            self.rx_driving = True
             drive["phy_rx_valid_i"][port] = 1
             drive["phy_rx_data_i"][port] = beat.data
             drive["phy_rx_sop_i"][port] = beat.sop
