@@ -133,8 +133,8 @@ class AxiMem:
         self._responding = True
 
     async def _run(self):
-        # One coroutine a cycle counts the cycle, watches the reset and answers what is due, in the
-        # order separate coroutines for each would take once the first reset has restarted them.
+        # one coroutine a cycle counts the cycle, watches the reset and answers what is due, in the
+        # order separate coroutines for each would take once the first reset has restarted them
         edge = RisingEdge(self.clock)
         read_reset = None
         if self.reset is not None:
