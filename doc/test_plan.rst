@@ -606,11 +606,11 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``fc``
      - ``onx_fc``
      - 4,987
-     - not finished
+     - Routed with no DRC violation (5,116 cells in this run). WC setup +499.2, WC hold +33.9, BC setup +966.6, BC hold +20.9
    * - ``dll_rx``
      - ``onx_dll_rx``, link clock
      - 7,868
-     - not finished
+     - Routed with no DRC violation (7,853 cells in this run). WC setup +915.3, WC hold +45.4, BC setup +1158.2, BC hold +20.3
    * - ``ord_rx_filter``
      - ``onx_ord_rx_filter``
      - 9,305
