@@ -25,9 +25,7 @@ BUILDS = {
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_dma(build):
-    results = HERE / f"test_dma[{build}].result.xml"
-    results.unlink(missing_ok=True)
-    sim.run("tb_onx_dma", "dma_tests", SOURCES, None, f"dma_{build}",
+    results = sim.run("tb_onx_dma", "dma_tests", SOURCES, None, f"dma_{build}",
             parameters={"NUM_PORTS": 2, "MAX_PAYLOAD_BYTES": 512}, seed=7,
             extra_env={"COCOTB_TEST_FILTER": r"\.(%s)$" % "|".join(BUILDS[build])})
     cases = list(ElementTree.parse(results).iter("testcase"))

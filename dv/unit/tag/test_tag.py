@@ -30,9 +30,7 @@ BUILDS = {
 
 @pytest.mark.parametrize("num_tags", sorted(BUILDS))
 def test_tag(num_tags):
-    results = HERE / f"test_tag[{num_tags}].result.xml"
-    results.unlink(missing_ok=True)
-    sim.run("onx_tag", "tag_cocotb", SOURCES, None, f"tag_{num_tags}",
+    results = sim.run("onx_tag", "tag_cocotb", SOURCES, None, f"tag_{num_tags}",
             parameters={"NUM_TAGS": num_tags}, seed=11,
             extra_env={"TAG_NUM_TAGS": str(num_tags),
                        "COCOTB_TEST_FILTER": r"\.(%s)$" % "|".join(BUILDS[num_tags])})
