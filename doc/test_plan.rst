@@ -614,7 +614,7 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``ord_rx_filter``
      - ``onx_ord_rx_filter``
      - 9,305
-     - not finished
+     - Routed with no DRC violation (9,084 cells in this run). WC setup +366.5, WC hold +47.2, BC setup +571.9, BC hold +19.1
    * - ``ord_ob_arb``
      - ``onx_ord_ob_arb``
      - 9,436
