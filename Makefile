@@ -148,7 +148,8 @@ endif
 
 test:
 	$(if $(TEST_ENV),rm -rf $(COVERAGE_DATA))
-	$(TEST_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal dv
+	$(TEST_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal \
+	  --junitxml=$(abspath $(BUILD))/test_results.xml dv
 
 coverage-report:
 	PYTHON=$(PYTHON) bash dv/cover/report.sh $(COVERAGE_DATA) $(abspath $(BUILD))/coverage_report
@@ -171,7 +172,8 @@ model:
 	bash dv/model/run.sh
 
 mutants:
-	MUTANT_BASE_BUILD=$(abspath $(BUILD)) bash dv/mutants/run.sh $(abspath $(BUILD))/mutants
+	MUTANT_BASE_BUILD=$(abspath $(BUILD)) MUTANT_BASE_RESULTS=$(abspath $(BUILD))/test_results.xml \
+	  bash dv/mutants/run.sh $(abspath $(BUILD))/mutants
 
 clean:
 	rm -rf $(BUILD)

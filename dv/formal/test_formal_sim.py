@@ -69,6 +69,8 @@ def test_formal_sim(name, top, params, sources):
         "verilator", "--binary", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-assign", "unique", "--x-initial", "unique",
         "--output-split", "5000", "--output-split-cfuncs", "5000",
+        # a harness runs for seconds, so the C++ is built unoptimized, which halves its compile time
+        "-CFLAGS", "-O0",
         "--top-module", "onx_formal_tb", f"-I{ROOT / 'rtl' / 'lib'}",
         f"-DHARNESS={top}", f"-DHARNESS_PARAMS=#({overrides})",
         f"-GCYCLES={CYCLES}", f"-GSEED={SEED}",

@@ -4,6 +4,7 @@ import re
 import shutil
 import subprocess
 import sys
+from xml.etree import ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -126,6 +127,26 @@ def apply(mutant_id, destination):
     target.write_text("".join(lines))
 
 
+def passed(results, test):
+    """Exit status 0 when a results file of pytest, newer than every file of rtl/ and dv/, shows every case
+    of the test passed, 1 when it shows one failed, and 2 when it cannot tell."""
+    results = Path(results)
+    if not results.is_file():
+        return 2
+    written = results.stat().st_mtime
+    for folder in ("rtl", "dv"):
+        if any(path.stat().st_mtime > written for path in (ROOT / folder).rglob("*") if path.is_file()):
+            return 2
+    path, _, name = test.partition("::")
+    module = path.removesuffix(".py").replace("/", ".")
+    cases = [case for case in ElementTree.parse(results).iter("testcase")
+             if case.get("classname") == module and (not name or case.get("name").split("[")[0] == name)]
+    if not cases:
+        return 2
+    return 1 if any(case.find(kind) is not None for case in cases for kind in ("failure", "error", "skipped")) \
+        else 0
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "candidates":
         candidates()
@@ -134,3 +155,5 @@ if __name__ == "__main__":
         draw(int(sys.argv[2]), tests)
     elif sys.argv[1] == "apply":
         apply(sys.argv[2], sys.argv[3])
+    elif sys.argv[1] == "passed":
+        sys.exit(passed(sys.argv[2], sys.argv[3]))

@@ -25,8 +25,17 @@ fi
 run_base() {
   local test=$1 name
   name=$(echo "$test" | tr '/:.' '___')
-  local start=$SECONDS
-  if (cd "$root" && timeout "$limit" env ONX_BUILD="$base_build" ONX_COVERAGE=1 \
+  local start=$SECONDS status=2
+  # the coverage stage's results stand for a run when they are newer than every source
+  if [ -n "${MUTANT_BASE_RESULTS:-}" ]; then
+    "$python" "$root/dv/mutants/mutate.py" passed "$MUTANT_BASE_RESULTS" "$test"
+    status=$?
+  fi
+  if [ "$status" -eq 0 ]; then
+    echo "pass $test"
+  elif [ "$status" -eq 1 ]; then
+    echo "fail $test"
+  elif (cd "$root" && timeout "$limit" env ONX_BUILD="$base_build" ONX_COVERAGE=1 \
       ONX_COVERAGE_DATA="$out/base/coverage_data" "$python" -m pytest -q -x -p no:cacheprovider "$root/$test" \
       > "$out/base/$name.log" 2>&1); then
     echo "pass $test"
