@@ -602,7 +602,8 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``pm``
      - ``onx_pm``
      - 2,909
-     - Routed with no DRC violation (3,405 cells in this run). WC setup +461.9, WC hold +28.8, BC setup +592.0, BC hold +17.6, but the check fails on two unconstrained endpoints, the first stage of the always-on pin synchronizer behind asynchronous inputs. The SDC now bounds both, as OpenSTA shows after synthesis, and the piece has not been laid out again
+     - Routed with no DRC violation (3,494 cells in this run) and the check passes, with CLKREQ# and WAKE#
+       bounded into their synchronizer. WC setup +485.7, WC hold +26.6, BC setup +600.1, BC hold +16.7
    * - ``fc``
      - ``onx_fc``
      - 4,987

@@ -99,7 +99,7 @@ every-signal default, which together roughly halve the compile time.
 | Response bound after a containment trigger, worst case over the containment tests | at most 2,000 host cycles | 1,067 cycles, with 896 owed R beats and 896 owed W beats (the most the block accepts). The same-ID case waits for the other target first (see Known issues) | `make test` (`dv/top` test_contain) |
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +222.5 ps (29 logic levels), +272.3 ps (28 levels), +13,789.6 ps, on an earlier netlist | `make synth sta` |
 | Cells and area of the default build | none | 997,319 cells, 170,227 µm² including the RAM macros, on an earlier netlist | `make synth` |
-| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 2 of 17 pieces close: `msg` at the first attempt and `ord_cpl_deliver` at the second (+35.7 ps WC setup, +15.9 ps BC hold). `pm` routes with positive slack at both corners at its second attempt, but its check fails on two unconstrained endpoints. The other 14 are not run | `make pnr` |
+| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 6 of 17 pieces close: `msg`, `ord_cpl_deliver`, `fc`, `dll_rx`, `ord_rx_filter` and `pm` (with CLKREQ# and WAKE# now bounded into their synchronizer). The other 11 are not run | `make pnr` |
 | Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.9% of line source lines and 99.3% of branch source lines (99.8% and 99.4% of points), 15 of 15 cover points, over 145 runs of a clean-clone CI run in which the library and physical-layer unit benches did not build with coverage (fixed since) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
