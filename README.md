@@ -126,14 +126,10 @@ Targets and features not met or not built:
   measurement, on a netlist with the host-clock gates and over the activity windows described above, was
   not made because no synthesis of the current default build finished, so there is no breakdown by macro
   and cell leakage, internal, switching and clock-network power either.
-- Timing after placement is not known. `make pnr` lays the block out in 17 pieces of 1,206 to 30,733 cells
-  after synthesis (the tag tracker at 32 tags, four pieces not yet measured), listed in the test plan. Only
-  `msg`, `ord_cpl_deliver` and `pm` were run (figures above), because routing the pieces takes far longer
-  than the layout flow's usual 30,000 cells an hour on a loaded machine. `pm` failed at its first attempt
-  with a 1.3 ps hold violation at the fast corner from a pulse crossing's source into its synchronizer,
-  which the hold margin now in `syn/config.mk` removes. At its second attempt every slack is positive, but
-  `check_setup` reports the first stage of the always-on pin synchronizer (`u_pin_sync.stage_q[1]` and
-  `[2]`) as unconstrained, because its asynchronous inputs are false paths, and the check fails on that.
+- Timing after placement is known for six of the 17 pieces of `make pnr` (1,206 to 30,733 cells after
+  synthesis, listed in the test plan): `msg`, `ord_cpl_deliver`, `fc`, `dll_rx`, `ord_rx_filter` and `pm`
+  close at both corners. The other eleven are not run, because routing the pieces takes far longer than the
+  layout flow's usual 30,000 cells an hour on a shared machine, and only one layout runs at a time.
 - The timing figures above predate the latest cuts. Synthesized alone with Yosys and mapped to ASAP7
   cells, `onx_port` no longer shows the outbound arbiter into the transmit credit counts of `onx_fc` or the
   inbound clearance publish above 20 levels. The receive consume and flush into `onx_fc` (22 to 23 levels),
@@ -141,10 +137,13 @@ Targets and features not met or not built:
   from 25. Not cut: the outbound queue's host-side write ready (25) and the inbound queue's host side into
   the dispatcher ring (25 to 26). The retire to the slot table is now applied a cycle later, and measured in
   Yosys gates (`synth -flatten -noabc; ltp -noff`) `onx_ord_cpl_deliver` goes from 42 to 27 levels and
-  `onx_tag` at 32 slots from 52 to 43. Its worst remaining path runs from the free count through the
-  all-free test and the width switch into the allocator. None of this is retimed with `make synth sta`.
-- The flow's ABC mapping of `onx_tag` in the default-build synthesis runs for more than an hour per port on
-  a loaded machine, so `make synth` of the full build did not finish for the current RTL.
+  `onx_tag` at 32 slots from 52 to 43. The all-free test of the slot table is now registered, which takes
+  the free count out of the path through the width switch into the allocator. None of this is retimed with
+  `make synth sta`.
+- `make synth` of the full build has not been run on the current RTL. The slot table of `onx_tag` is now
+  split into banks of 32 slots and its reads into multiplexer modules that the flow maps one by one. Synthesized
+  alone at 256 tags with the flow's synthesis step, the unit finishes in 22 to 26 minutes on a shared machine
+  (305,746 cells, no ABC call over about two minutes), where the flat unit had not finished after 30 minutes.
 - From X, the MMIO test on the gate-level netlist is kept as an expected failure of `make gatesim`. The
   AXI slave's decode stages and the RAM macro wrappers' read flag, which let X reach the posted-write
   reservation counter, are now reset, but no gate-level netlist of the current RTL finished synthesis, so the
