@@ -142,7 +142,7 @@ Targets and features not met or not built:
   `make synth sta`.
 - `make synth` of the full build has not been run on the current RTL. The slot table of `onx_tag` is now
   split into banks of 32 slots and its reads into multiplexer modules that the flow maps one by one. Synthesized
-  alone at 256 tags with the flow's synthesis step, the unit finishes in 22 to 26 minutes on a shared machine
+  alone at 256 tags with the synthesis step of `make pnr` (its `synth` stage run on `onx_tag`), the unit finishes in 22 to 26 minutes on a shared machine
   (305,746 cells, no ABC call over about two minutes), where the flat unit had not finished after 30 minutes.
 - From X, the MMIO test on the gate-level netlist is kept as an expected failure of `make gatesim`. The
   AXI slave's decode stages and the RAM macro wrappers' read flag, which let X reach the posted-write
