@@ -244,10 +244,10 @@ module onx_formal_tag
   always_comb begin
     slots_agree = 1'b1;
     for (int unsigned s = 0; s < NUM_TAGS; s++) begin
-      if ((owned_q[s] != (phase[s] != PHASE_FREE)) || (phase[s] == 2'd3) ||
-          (result[s] > RESULT_KILL) || (u_table.contain_q && live[s]) ||
-          (live[s] && ((phase[s] != PHASE_BUSY) ||
-                                 (result[s] != RESULT_NONE)))) begin
+      if ((owned_q[s] != (u_table.phase_q[s] != PHASE_FREE)) || (u_table.phase_q[s] == 2'd3) ||
+          (u_table.result_q[s] > RESULT_KILL) || (u_table.contain_q && u_table.live_q[s]) ||
+          (u_table.live_q[s] && ((u_table.phase_q[s] != PHASE_BUSY) ||
+                                 (u_table.result_q[s] != RESULT_NONE)))) begin
         slots_agree = 1'b0;
       end
     end
@@ -257,10 +257,10 @@ module onx_formal_tag
   assign pending_right = (retire_pend_q == u_table.retire_q) &&
       (!retire_pend_q ||
        ((retire_pend_slot_q == u_table.retire_slot_q) && owned_q[retire_pend_slot_q] &&
-        (phase[retire_pend_slot_q] == PHASE_BUSY) &&
-        !live[retire_pend_slot_q] &&
+        (u_table.phase_q[retire_pend_slot_q] == PHASE_BUSY) &&
+        !u_table.live_q[retire_pend_slot_q] &&
         (retire_returns_q == (!u_table.retire_kill_q &&
-                              (result[retire_pend_slot_q] inside {RESULT_OK, RESULT_SOFT,
+                              (u_table.result_q[retire_pend_slot_q] inside {RESULT_OK, RESULT_SOFT,
                                                                             RESULT_VENDOR})))));
 
   logic pointers_agree, count_in_range, width_known, contain_tracked;

@@ -11,7 +11,7 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DONX_NO_ASSERT -I. onx_pkg.sv onx_tag_pkg.sv onx_tag_bank.sv onx_tag_table.sv formal_tag.sv --top onx_formal_tag -G NUM_TAGS=32
+read_slang -DFORMAL -DONX_NO_ASSERT -I. onx_pkg.sv onx_tag_pkg.sv onx_tag_table.sv formal_tag.sv --top onx_formal_tag -G NUM_TAGS=32
 prep -top onx_formal_tag
 memory_map
 opt -fast
@@ -20,6 +20,5 @@ opt -fast
 rtl/lib/onx_assert.svh
 rtl/onx_pkg.sv
 rtl/tag/onx_tag_pkg.sv
-rtl/tag/onx_tag_bank.sv
 rtl/tag/onx_tag_table.sv
 dv/formal/formal_tag.sv

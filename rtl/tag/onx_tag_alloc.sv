@@ -263,39 +263,7 @@ module onx_tag_alloc
   logic [TAG_W-1:0] tag;
   ob_np_t new_np;
 
-  // slot state of the retry, and the generation of the free slot
-  typedef struct packed {
-    logic             live;
-    logic [GEN_W-1:0] gen;
-  } retry_slot_t;
-
-  retry_slot_t retry_entries[NUM_TAGS];
-  retry_slot_t retry_state;
-  logic [GEN_W-1:0] free_gen;
-
-  for (genvar s = 0; s < NUM_TAGS; s++) begin : gen_retry
-    assign retry_entries[s] = '{live: live_i[s], gen: gen_i[s]};
-  end
-
-  onx_tag_read #(
-      .entry_t(retry_slot_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_retry_read (
-      .entries_i(retry_entries),
-      .index_i  (retry_slot_i),
-      .entry_o  (retry_state)
-  );
-
-  onx_tag_read #(
-      .entry_t(logic [GEN_W-1:0]),
-      .DEPTH  (NUM_TAGS)
-  ) u_free_read (
-      .entries_i(gen_i),
-      .index_i  (free_slot_i),
-      .entry_o  (free_gen)
-  );
-
-  assign retry_ok = retry_state.live && (retry_state.gen == retry_gen_i) && !contain_i;
+  assign retry_ok = live_i[retry_slot_i] && (gen_i[retry_slot_i] == retry_gen_i) && !contain_i;
   assign retry_send = retry_valid_i && retry_ok && out_ready;
   assign retry_ready_o = retry_valid_i && (!retry_ok || out_ready);
 
@@ -312,7 +280,7 @@ module onx_tag_alloc
   assign issue = b_fire && !dead;
 
   // tag value: {generation, slot} with 10-bit tags, the slot alone otherwise
-  assign tag = ten_i ? {free_gen, free_slot_i} : TAG_W'(free_slot_i);
+  assign tag = ten_i ? {gen_i[free_slot_i], free_slot_i} : TAG_W'(free_slot_i);
 
   always_comb begin
     tlp_dw0_t dw0;

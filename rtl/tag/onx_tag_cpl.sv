@@ -298,18 +298,6 @@ module onx_tag_cpl
 
   assign c1_info = info_rdata;
 
-  // bytes received so far
-  logic [BYTE_COUNT_W-1:0] c0_received;
-
-  onx_tag_read #(
-      .entry_t(logic [BYTE_COUNT_W-1:0]),
-      .DEPTH  (NUM_TAGS)
-  ) u_received_read (
-      .entries_i(received_i),
-      .index_i  (c0_slot),
-      .entry_o  (c0_received)
-  );
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c1_valid_q <= 1'b0;
@@ -330,7 +318,7 @@ module onx_tag_cpl
       c1_hdr_q <= c0_hdr_q;
       c1_abort_q <= c0_abort_q;
       c1_head_q <= c0_head;
-      c1_received_q <= c0_received;
+      c1_received_q <= received_i[c0_slot];
     end
   end
 
@@ -372,28 +360,6 @@ module onx_tag_cpl
   logic [TAG_W-1:0] look_high;
   logic look_closing;
 
-  typedef struct packed {
-    logic             live;
-    logic [GEN_W-1:0] gen;
-    logic [CRS_W-1:0] retries;
-  } look_t;
-
-  look_t look_entries[NUM_TAGS];
-  look_t look;
-
-  for (genvar s = 0; s < NUM_TAGS; s++) begin : gen_look
-    assign look_entries[s] = '{live: live_i[s], gen: gen_i[s], retries: retries_i[s]};
-  end
-
-  onx_tag_read #(
-      .entry_t(look_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_look_read (
-      .entries_i(look_entries),
-      .index_i  (look_slot),
-      .entry_o  (look)
-  );
-
   assign look_slot = adv ? c1_slot : c2_slot;
   assign look_high = adv ? (c1_head_q.tag >> SLOT_W) : (c2_head_q.tag >> SLOT_W);
   assign look_closing = contain_i || (scan_timeout_i && (scan_slot_i == look_slot)) ||
@@ -405,10 +371,10 @@ module onx_tag_cpl
       c2_gen_ok_q <= 1'b0;
       c2_room_q   <= 1'b0;
     end else begin
-      c2_live_q   <= look.live && !look_closing;
+      c2_live_q   <= live_i[look_slot] && !look_closing;
       // the generation must match with 10-bit tags, and the bits above the slot be zero otherwise
-      c2_gen_ok_q <= look_high == (ten_i ? TAG_W'(look.gen) : '0);
-      c2_room_q   <= look.retries < crs_retry_limit_i;
+      c2_gen_ok_q <= look_high == (ten_i ? TAG_W'(gen_i[look_slot]) : '0);
+      c2_room_q   <= retries_i[look_slot] < crs_retry_limit_i;
     end
   end
 
@@ -429,7 +395,6 @@ module onx_tag_cpl
   result_e result;
   logic [RING_W-1:0] ring_addr;
   logic [OFFSET_W-1:0] written;
-  logic [SLOT_W-1:0] beat_slot;
 
   logic cur_write_q;
   logic cur_poison_q;
@@ -498,9 +463,8 @@ module onx_tag_cpl
   assign ring_addr = {c2_info_q.ring_base, 5'b00000} + RING_W'(c2_base_q);
   assign written = c2_base_q + (is_cfg ? OFFSET_W'(4) : OFFSET_W'(c2_head_q.bytes));
 
-  assign beat_slot = c2_beat_q.sop ? c2_slot : cur_slot_q;
   assign match_valid_o = (fire && matched) || abort_close;
-  assign match_slot_o = beat_slot;
+  assign match_slot_o = c2_beat_q.sop ? c2_slot : cur_slot_q;
   assign match_received_o = c2_received_q;
   assign match_close_o = close || abort_close;
   assign match_retry_o = retry && !abort_close;
@@ -563,25 +527,16 @@ module onx_tag_cpl
       cur_open_q && !contain_i;
 
   // release state read for the update at the last beat, bypassing an update in this cycle
-  release_t beat_release;
-
-  onx_tag_read #(
-      .entry_t(release_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_release_read (
-      .entries_i(release_i),
-      .index_i  (beat_slot),
-      .entry_o  (beat_release)
-  );
-
   always_comb begin
+    logic [SLOT_W-1:0] slot;
+    slot = c2_beat_q.sop ? c2_slot : cur_slot_q;
     w_d = '0;
     w_d.sop = c2_beat_q.sop;
     w_d.eop = c2_beat_q.eop;
     w_d.dws = c2_beat_q.dws;
     w_d.data = c2_beat_q.data;
-    w_d.slot = beat_slot;
-    w_d.old = (rel_valid_o && (rel_slot_o == beat_slot)) ? rel_o : beat_release;
+    w_d.slot = slot;
+    w_d.old = (rel_valid_o && (rel_slot_o == slot)) ? rel_o : release_i[slot];
     if (c2_beat_q.sop) begin
       w_d.write = fire && matched && write_data;
       w_d.poison = c2_head_q.poisoned;
@@ -695,18 +650,6 @@ module onx_tag_cpl
 
   assign retry_push = fire && matched && retry;
 
-  // generation kept with the retry
-  logic [GEN_W-1:0] retry_gen;
-
-  onx_tag_read #(
-      .entry_t(logic [GEN_W-1:0]),
-      .DEPTH  (NUM_TAGS)
-  ) u_gen_read (
-      .entries_i(gen_i),
-      .index_i  (c2_slot),
-      .entry_o  (retry_gen)
-  );
-
   onx_fifo #(
       .WIDTH(SLOT_W + GEN_W + $bits(retry_t)),
       .DEPTH(RETRY_DEPTH),
@@ -717,7 +660,7 @@ module onx_tag_cpl
       .test_mode_i(test_mode_i),
       .in_valid_i (retry_push),
       .in_ready_o (retry_fifo_ready),
-      .in_data_i  ({c2_slot, retry_gen, retry_in}),
+      .in_data_i  ({c2_slot, gen_i[c2_slot], retry_in}),
       .out_valid_o(retry_valid_o),
       .out_ready_i(retry_ready_i),
       .out_data_o ({retry_slot_o, retry_gen_o, retry_out}),

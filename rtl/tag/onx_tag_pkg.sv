@@ -20,9 +20,6 @@ package onx_tag_pkg;
   // slots usable with 5-bit tags
   localparam int unsigned SHORT_TAGS = 32;
 
-  // slots per bank of the slot table
-  localparam int unsigned BANK_SLOTS = 32;
-
   localparam int unsigned CRS_W = 4;
   // one bit above the limit, because a request expires only once its age exceeds the limit
   localparam int unsigned TIME_W = CPL_TIMEOUT_W + 1;

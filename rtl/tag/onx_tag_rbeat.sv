@@ -143,18 +143,6 @@ module onx_tag_rbeat
       .count_o    (unused_walk_count)
   );
 
-  // slot state the checks read, released bytes and outcome
-  typedef struct packed {
-    release_t progress;
-    result_e  result;
-  } outcome_t;
-
-  outcome_t outcome[NUM_TAGS];
-
-  for (genvar s = 0; s < NUM_TAGS; s++) begin : gen_outcome
-    assign outcome[s] = '{progress: release_i[s], result: result_i[s]};
-  end
-
   // burst check: a burst may start on r only when every request in it has its data released or
   // its outcome decided, so a started burst never waits on a link. Both are monotonic until the
   // slot retires, which happens only after the check has passed it.
@@ -177,35 +165,14 @@ module onx_tag_rbeat
 
   // The state of the entry at the queue head and of the entry held is read at once, so the pop
   // only picks between the two and does not steer the slot table's read.
-  outcome_t walk_in_read;
-  outcome_t walk_cur_read;
-
-  onx_tag_read #(
-      .entry_t(outcome_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_walk_in_read (
-      .entries_i(outcome),
-      .index_i  (walk_fifo_slot),
-      .entry_o  (walk_in_read)
-  );
-
-  onx_tag_read #(
-      .entry_t(outcome_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_walk_cur_read (
-      .entries_i(outcome),
-      .index_i  (walk_slot_q),
-      .entry_o  (walk_cur_read)
-  );
-
   assign walk_in_forward = rel_valid_i && (rel_slot_i == walk_fifo_slot);
   assign walk_cur_forward = rel_valid_i && (rel_slot_i == walk_slot_q);
-  assign walk_in_release = (walk_in_forward && rel_data_i) ? rel_i : walk_in_read.progress;
-  assign walk_cur_release = (walk_cur_forward && rel_data_i) ? rel_i : walk_cur_read.progress;
+  assign walk_in_release = (walk_in_forward && rel_data_i) ? rel_i : release_i[walk_fifo_slot];
+  assign walk_cur_release = (walk_cur_forward && rel_data_i) ? rel_i : release_i[walk_slot_q];
   assign walk_in_result = (walk_in_forward && (rel_result_i != RESULT_NONE)) ? rel_result_i :
-      walk_in_read.result;
+      result_i[walk_fifo_slot];
   assign walk_cur_result = (walk_cur_forward && (rel_result_i != RESULT_NONE)) ? rel_result_i :
-      walk_cur_read.result;
+      result_i[walk_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,35 +217,14 @@ module onx_tag_rbeat
   assign read_fifo_pop = (!head_valid_q || head_pop) && read_fifo_valid;
 
   // both candidates are read at once, as for the check above
-  outcome_t head_in_read;
-  outcome_t head_cur_read;
-
-  onx_tag_read #(
-      .entry_t(outcome_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_head_in_read (
-      .entries_i(outcome),
-      .index_i  (read_fifo_slot),
-      .entry_o  (head_in_read)
-  );
-
-  onx_tag_read #(
-      .entry_t(outcome_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_head_cur_read (
-      .entries_i(outcome),
-      .index_i  (head_slot_q),
-      .entry_o  (head_cur_read)
-  );
-
   assign head_in_forward = rel_valid_i && (rel_slot_i == read_fifo_slot);
   assign head_cur_forward = rel_valid_i && (rel_slot_i == head_slot_q);
-  assign head_in_release = (head_in_forward && rel_data_i) ? rel_i : head_in_read.progress;
-  assign head_cur_release = (head_cur_forward && rel_data_i) ? rel_i : head_cur_read.progress;
+  assign head_in_release = (head_in_forward && rel_data_i) ? rel_i : release_i[read_fifo_slot];
+  assign head_cur_release = (head_cur_forward && rel_data_i) ? rel_i : release_i[head_slot_q];
   assign head_in_result = (head_in_forward && (rel_result_i != RESULT_NONE)) ? rel_result_i :
-      head_in_read.result;
+      result_i[read_fifo_slot];
   assign head_cur_result = (head_cur_forward && (rel_result_i != RESULT_NONE)) ? rel_result_i :
-      head_cur_read.result;
+      result_i[head_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,20 +462,9 @@ module onx_tag_rbeat
       .count_o    (unused_write_count)
   );
 
-  result_e write_result;
-
-  onx_tag_read #(
-      .entry_t(result_e),
-      .DEPTH  (NUM_TAGS)
-  ) u_write_read (
-      .entries_i(result_i),
-      .index_i  (write_fifo_slot),
-      .entry_o  (write_result)
-  );
-
   assign r_retire = head_pop && !head_q.dead;
-  assign b_done = write_fifo_entry.dead || contain_i || (write_result != RESULT_NONE);
-  assign b_ok = !write_fifo_entry.dead && !contain_i && (write_result == RESULT_OK);
+  assign b_done = write_fifo_entry.dead || contain_i || (result_i[write_fifo_slot] != RESULT_NONE);
+  assign b_ok = !write_fifo_entry.dead && !contain_i && (result_i[write_fifo_slot] == RESULT_OK);
   assign write_fifo_pop = write_fifo_valid && b_done && b_in_ready &&
       (write_fifo_entry.dead || !r_retire);
   assign b_resp = '{id: write_fifo_entry.axi_id, resp: b_ok ? AXI_OKAY : error_resp};

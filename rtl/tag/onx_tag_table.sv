@@ -68,6 +68,14 @@ module onx_tag_table
     output logic     [    NUM_TAGS-1:0] unstamped_o
 );
 
+  // generations whose top two tag bits would be 00b are never used
+  localparam logic [GEN_W-1:0] GEN_FIRST = GEN_W'(1) << (GEN_W - 2);
+  localparam logic [GEN_W-1:0] GEN_LAST = '1;
+
+  function automatic logic [GEN_W-1:0] gen_next(input logic [GEN_W-1:0] gen);
+    return (gen == GEN_LAST) ? GEN_FIRST : gen + GEN_W'(1);
+  endfunction
+
   // slots in circulation at a tag width
   function automatic logic [SLOT_W:0] capacity_of(input tag_width_e width);
     return (width == TAG_WIDTH_5) ? (SLOT_W + 1)'(SHORT_TAGS) : (SLOT_W + 1)'(NUM_TAGS);
@@ -76,6 +84,16 @@ module onx_tag_table
   logic contain_q;
   logic kill;
   logic retire_hold;
+
+  logic live_q[NUM_TAGS];
+  logic [GEN_W-1:0] gen_q[NUM_TAGS];
+  phase_e phase_q[NUM_TAGS];
+  result_e result_q[NUM_TAGS];
+  logic [BYTE_COUNT_W-1:0] received_q[NUM_TAGS];
+  release_t release_q[NUM_TAGS];
+  logic [CRS_W-1:0] retries_q[NUM_TAGS];
+  logic [TIME_W-1:0] time_q[NUM_TAGS];
+  logic unstamped_q[NUM_TAGS];
 
   // containment edge closes every open slot at once
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,90 +158,134 @@ module onx_tag_table
   end
 
   // a slot leaves for the held state when it was never answered by its device
-  assign retire_hold = retire_kill_q || (result_o[retire_slot_q] inside {RESULT_NONE,
+  assign retire_hold = retire_kill_q || (result_q[retire_slot_q] inside {RESULT_NONE,
                                                                          RESULT_TIMEOUT,
                                                                          RESULT_KILL});
 
-  // per-slot state, in banks
-  for (genvar b = 0; b < NUM_TAGS / BANK_SLOTS; b++) begin : gen_bank
-    logic [BANK_SLOTS-1:0] bank_live;
-    logic [GEN_W-1:0] bank_gen[BANK_SLOTS];
-    phase_e bank_phase[BANK_SLOTS];
-    result_e bank_result[BANK_SLOTS];
-    logic [BYTE_COUNT_W-1:0] bank_received[BANK_SLOTS];
-    release_t bank_release[BANK_SLOTS];
-    logic [CRS_W-1:0] bank_retries[BANK_SLOTS];
-    logic [TIME_W-1:0] bank_time[BANK_SLOTS];
-    logic [BANK_SLOTS-1:0] bank_unstamped;
+  // writers decoded to one bit per slot
+  logic [NUM_TAGS-1:0] alloc_hit;
+  logic [NUM_TAGS-1:0] reissue_hit;
+  logic [NUM_TAGS-1:0] match_hit;
+  logic [NUM_TAGS-1:0] close_hit;
+  logic [NUM_TAGS-1:0] rel_hit;
+  logic [NUM_TAGS-1:0] retire_hit;
+  logic [NUM_TAGS-1:0] scan_hit;
+  logic [NUM_TAGS-1:0] killed;
 
-    onx_tag_bank #(
-        .NUM_TAGS(NUM_TAGS),
-        .BANK    (b)
-    ) u_bank (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .kill_i          (kill),
-        .width_switch_i  (width_switch),
-        .now_i           (now_i),
-        .alloc_valid_i   (alloc_valid_i),
-        .alloc_slot_i    (alloc_slot_i),
-        .alloc_start_i   (alloc_start_i),
-        .reissue_valid_i (reissue_valid_i),
-        .reissue_slot_i  (reissue_slot_i),
-        .match_valid_i   (match_valid_i),
-        .match_slot_i    (match_slot_i),
-        .match_received_i(match_received_i),
-        .match_close_i   (match_close_i),
-        .match_retry_i   (match_retry_i),
-        .rel_valid_i     (rel_valid_i),
-        .rel_slot_i      (rel_slot_i),
-        .rel_data_i      (rel_data_i),
-        .rel_i           (rel_i),
-        .rel_result_i    (rel_result_i),
-        .retire_valid_i  (retire_q),
-        .retire_slot_i   (retire_slot_q),
-        .retire_hold_i   (retire_hold),
-        .retire_kill_i   (retire_kill_q),
-        .scan_timeout_i  (scan_timeout_i),
-        .scan_stamp_i    (scan_stamp_i),
-        .scan_free_i     (scan_free_i),
-        .scan_fold_i     (scan_fold_i),
-        .scan_slot_i     (scan_slot_i),
-        .live_o          (bank_live),
-        .gen_o           (bank_gen),
-        .phase_o         (bank_phase),
-        .result_o        (bank_result),
-        .received_o      (bank_received),
-        .release_o       (bank_release),
-        .retries_o       (bank_retries),
-        .time_o          (bank_time),
-        .unstamped_o     (bank_unstamped)
-    );
+  assign alloc_hit = NUM_TAGS'(alloc_valid_i) << alloc_slot_i;
+  assign reissue_hit = NUM_TAGS'(reissue_valid_i) << reissue_slot_i;
+  assign match_hit = NUM_TAGS'(match_valid_i) << match_slot_i;
+  assign close_hit = NUM_TAGS'(match_valid_i && match_close_i) << match_slot_i;
+  assign rel_hit = NUM_TAGS'(rel_valid_i) << rel_slot_i;
+  assign retire_hit = NUM_TAGS'(retire_q) << retire_slot_q;
+  assign scan_hit = NUM_TAGS'(1) << scan_slot_i;
 
-    assign live_o[b*BANK_SLOTS+:BANK_SLOTS] = bank_live;
-    assign unstamped_o[b*BANK_SLOTS+:BANK_SLOTS] = bank_unstamped;
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_TAGS; s++) begin
+      killed[s] = kill && (phase_q[s] == PHASE_BUSY) && (result_q[s] == RESULT_NONE);
+    end
+  end
 
-    for (genvar s = 0; s < BANK_SLOTS; s++) begin : gen_slot
-      assign gen_o[b*BANK_SLOTS+s] = bank_gen[s];
-      assign phase_o[b*BANK_SLOTS+s] = bank_phase[s];
-      assign result_o[b*BANK_SLOTS+s] = bank_result[s];
-      assign received_o[b*BANK_SLOTS+s] = bank_received[s];
-      assign release_o[b*BANK_SLOTS+s] = bank_release[s];
-      assign retries_o[b*BANK_SLOTS+s] = bank_retries[s];
-      assign time_o[b*BANK_SLOTS+s] = bank_time[s];
+  // per-slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_TAGS; s++) begin
+        live_q[s] <= 1'b0;
+        gen_q[s] <= GEN_FIRST;
+        phase_q[s] <= PHASE_FREE;
+        result_q[s] <= RESULT_NONE;
+        received_q[s] <= '0;
+        release_q[s] <= '0;
+        retries_q[s] <= '0;
+        time_q[s] <= '0;
+        unstamped_q[s] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_TAGS; s++) begin
+        // open and close
+        if (alloc_hit[s]) begin
+          live_q[s] <= 1'b1;
+        end else if (kill || close_hit[s] || (scan_hit[s] && scan_timeout_i)) begin
+          live_q[s] <= 1'b0;
+        end
+
+        if (width_switch) begin
+          gen_q[s] <= GEN_FIRST;
+        end else if (kill || close_hit[s] || (scan_hit[s] && scan_timeout_i)) begin
+          gen_q[s] <= gen_next(gen_q[s]);
+        end
+
+        // life cycle
+        if (alloc_hit[s]) begin
+          phase_q[s] <= PHASE_BUSY;
+        end else if (retire_hit[s]) begin
+          phase_q[s] <= retire_hold ? PHASE_HELD : PHASE_FREE;
+        end else if (scan_hit[s] && scan_free_i) begin
+          phase_q[s] <= PHASE_FREE;
+        end
+
+        if (alloc_hit[s]) begin
+          result_q[s] <= RESULT_NONE;
+        end else if (killed[s]) begin
+          result_q[s] <= RESULT_KILL;
+        end else if (scan_hit[s] && scan_timeout_i) begin
+          result_q[s] <= RESULT_TIMEOUT;
+        end else if (rel_hit[s] && (rel_result_i != RESULT_NONE)) begin
+          result_q[s] <= rel_result_i;
+        end
+
+        // completion progress
+        if (alloc_hit[s]) begin
+          received_q[s] <= '0;
+        end else if (match_hit[s]) begin
+          received_q[s] <= match_received_i;
+        end
+
+        if (alloc_hit[s]) begin
+          release_q[s] <= '{
+              released: alloc_start_i,
+              written: alloc_start_i,
+              index: '0,
+              waiting: 1'b0
+          };
+        end else if (rel_hit[s] && rel_data_i) begin
+          release_q[s] <= rel_i;
+        end else if (scan_hit[s] && scan_fold_i) begin
+          release_q[s].waiting  <= 1'b0;
+          release_q[s].released <= release_q[s].written;
+        end
+
+        if (alloc_hit[s]) begin
+          retries_q[s] <= '0;
+        end else if (match_hit[s] && match_retry_i) begin
+          retries_q[s] <= retries_q[s] + CRS_W'(1);
+        end
+
+        // issue time, or the start of the hold after a timeout
+        if (alloc_hit[s] || reissue_hit[s] ||
+            (scan_hit[s] && (scan_timeout_i || scan_stamp_i))) begin
+          time_q[s] <= now_i;
+        end
+
+        if (alloc_hit[s] || (scan_hit[s] && scan_stamp_i)) begin
+          unstamped_q[s] <= 1'b0;
+        end else if (killed[s] || (retire_hit[s] && retire_kill_q)) begin
+          unstamped_q[s] <= 1'b1;
+        end
+      end
     end
   end
 
   // slot rules
-  `ONX_ASSERT(AllocFreeSlot, clk_i, rst_ni, alloc_valid_i |-> (phase_o[alloc_slot_i] == PHASE_FREE))
-  `ONX_ASSERT(CloseLiveSlot, clk_i, rst_ni, match_valid_i && match_close_i |-> live_o[match_slot_i])
-  `ONX_ASSERT(TimeoutLiveSlot, clk_i, rst_ni, scan_timeout_i |-> live_o[scan_slot_i])
+  `ONX_ASSERT(AllocFreeSlot, clk_i, rst_ni, alloc_valid_i |-> (phase_q[alloc_slot_i] == PHASE_FREE))
+  `ONX_ASSERT(CloseLiveSlot, clk_i, rst_ni, match_valid_i && match_close_i |-> live_q[match_slot_i])
+  `ONX_ASSERT(TimeoutLiveSlot, clk_i, rst_ni, scan_timeout_i |-> live_q[scan_slot_i])
   `ONX_ASSERT(OneOutcome, clk_i, rst_ni,
               !(match_valid_i && match_close_i && scan_timeout_i && (match_slot_i == scan_slot_i)))
   `ONX_ASSERT(RetireBusySlot, clk_i, rst_ni,
-              retire_valid_i |-> (phase_o[retire_slot_i] == PHASE_BUSY))
+              retire_valid_i |-> (phase_q[retire_slot_i] == PHASE_BUSY))
   `ONX_ASSERT(RetireClosedSlot, clk_i, rst_ni,
-              retire_valid_i |-> (result_o[retire_slot_i] != RESULT_NONE) || contain_i)
+              retire_valid_i |-> (result_q[retire_slot_i] != RESULT_NONE) || contain_i)
   `ONX_ASSERT(RetireOnce, clk_i, rst_ni,
               retire_q |-> !(retire_valid_i && (retire_slot_i == retire_slot_q)))
   `ONX_ASSERT(RetiredUntouched, clk_i, rst_ni,
@@ -231,10 +293,38 @@ module onx_tag_table
   `ONX_ASSERT(ResultSettledAtRetire, clk_i, rst_ni,
               retire_valid_i && rel_valid_i && (rel_slot_i == retire_slot_i) |->
               (rel_result_i == RESULT_NONE))
-  `ONX_ASSERT(FreeHeldSlot, clk_i, rst_ni, scan_free_i |-> (phase_o[scan_slot_i] == PHASE_HELD))
-  `ONX_ASSERT(MatchLiveSlot, clk_i, rst_ni, match_valid_i |-> live_o[match_slot_i])
+  `ONX_ASSERT(FreeHeldSlot, clk_i, rst_ni, scan_free_i |-> (phase_q[scan_slot_i] == PHASE_HELD))
+  `ONX_ASSERT(MatchLiveSlot, clk_i, rst_ni, match_valid_i |-> live_q[match_slot_i])
   `ONX_ASSERT(ReleaseBusySlot, clk_i, rst_ni,
-              rel_valid_i |-> (phase_o[rel_slot_i] == PHASE_BUSY) && !contain_i)
+              rel_valid_i |-> (phase_q[rel_slot_i] == PHASE_BUSY) && !contain_i)
+
+`ifndef ONX_NO_ASSERT
+  logic slots_consistent;
+  always_comb begin
+    slots_consistent = 1'b1;
+    for (int unsigned s = 0; s < NUM_TAGS; s++) begin
+      if ((live_q[s] && ((phase_q[s] != PHASE_BUSY) || (result_q[s] != RESULT_NONE))) ||
+          (gen_q[s] < GEN_FIRST) || (release_q[s].released > release_q[s].written)) begin
+        slots_consistent = 1'b0;
+      end
+    end
+  end
+  // a live slot is busy and open, generations never give Tag[9:8] = 00b
+  `ONX_ASSERT(SlotsConsistent, clk_i, rst_ni, slots_consistent)
+`endif
+
+  for (genvar s = 0; s < NUM_TAGS; s++) begin : gen_flags
+    assign live_o[s] = live_q[s];
+    assign unstamped_o[s] = unstamped_q[s];
+  end
+
+  assign gen_o = gen_q;
+  assign phase_o = phase_q;
+  assign result_o = result_q;
+  assign received_o = received_q;
+  assign release_o = release_q;
+  assign retries_o = retries_q;
+  assign time_o = time_q;
 
   // free-slot list: two pushes a cycle (response side, scanner) and a registered head
   logic [SLOT_W-1:0] free_list_q[NUM_TAGS];
@@ -247,18 +337,12 @@ module onx_tag_table
   logic push_scan;
   logic head_load;
   logic [SLOT_W:0] push_count;
-  logic [SLOT_W:0] free_total;
-  logic all_free_q;
 
   assign push_retire = retire_q && !retire_hold;
   assign push_scan   = scan_free_i;
   assign push_count  = (SLOT_W + 1)'(push_retire) + (SLOT_W + 1)'(push_scan);
   assign head_load   = (!free_head_valid_q || free_pop_i) && (free_count_q != '0);
-  assign free_total  = free_count_q + (SLOT_W + 1)'(free_head_valid_q) + push_count;
-
-  // The all-free flag is registered from next cycle's count, so the width change does not wait on
-  // the count adder and the allocator's pop only picks between two compares.
-  assign all_free = all_free_q;
+  assign all_free    = (free_count_q + (SLOT_W + 1)'(free_head_valid_q)) == capacity;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,7 +354,6 @@ module onx_tag_table
       free_count_q <= capacity_of(TAG_WIDTH_5);
       free_head_valid_q <= 1'b0;
       free_head_q <= '0;
-      all_free_q <= 1'b1;
     end else if (width_switch) begin
       for (int unsigned i = 0; i < NUM_TAGS; i++) begin
         free_list_q[i] <= SLOT_W'(i);
@@ -279,7 +362,6 @@ module onx_tag_table
       free_write_q <= SLOT_W'(capacity_of(width_want_q));
       free_count_q <= capacity_of(width_want_q);
       free_head_valid_q <= 1'b0;
-      all_free_q <= 1'b1;
     end else begin
       if (push_retire) begin
         free_list_q[free_write_q] <= retire_slot_q;
@@ -289,8 +371,6 @@ module onx_tag_table
       end
       free_write_q <= free_write_q + SLOT_W'(push_count);
       free_count_q <= free_count_q + push_count - (SLOT_W + 1)'(head_load);
-      all_free_q <= free_pop_i ? (free_total == capacity + (SLOT_W + 1)'(1)) :
-          (free_total == capacity);
       if (head_load) begin
         free_read_q <= free_read_q + SLOT_W'(1);
         free_head_q <= free_list_q[free_read_q];
@@ -310,13 +390,11 @@ module onx_tag_table
   `ONX_ASSERT(AllocTakesHead, clk_i, rst_ni,
               alloc_valid_i |-> free_pop_i && (alloc_slot_i == free_head_q))
   `ONX_ASSERT(PopIsAlloc, clk_i, rst_ni, free_pop_i |-> alloc_valid_i)
-  `ONX_ASSERT(AllFreeTracksCount, clk_i, rst_ni,
-              all_free_q == ((free_count_q + (SLOT_W + 1)'(free_head_valid_q)) == capacity))
   `ONX_ASSERT(FreeListBound, clk_i, rst_ni,
               32'(free_count_q) + 32'(free_head_valid_q) <= 32'(capacity))
-  `ONX_ASSERT(HeadIsFree, clk_i, rst_ni, free_head_valid_q |-> (phase_o[free_head_q] == PHASE_FREE))
-  `ONX_ASSERT(PushNotFree, clk_i, rst_ni, push_retire |-> (phase_o[retire_slot_q] != PHASE_FREE))
-  `ONX_ASSERT(ScanPushNotFree, clk_i, rst_ni, push_scan |-> (phase_o[scan_slot_i] != PHASE_FREE))
+  `ONX_ASSERT(HeadIsFree, clk_i, rst_ni, free_head_valid_q |-> (phase_q[free_head_q] == PHASE_FREE))
+  `ONX_ASSERT(PushNotFree, clk_i, rst_ni, push_retire |-> (phase_q[retire_slot_q] != PHASE_FREE))
+  `ONX_ASSERT(ScanPushNotFree, clk_i, rst_ni, push_scan |-> (phase_q[scan_slot_i] != PHASE_FREE))
   `ONX_ASSERT(TwoPushesDistinct, clk_i, rst_ni,
               push_retire && push_scan |-> (retire_slot_q != scan_slot_i))
   `ONX_ASSERT(NoAllocWhileContained, clk_i, rst_ni, alloc_valid_i |-> !contain_i)
@@ -336,9 +414,9 @@ module onx_tag_table
     outside_used = 1'b0;
     for (int unsigned i = 0; i < NUM_TAGS; i++) begin
       if (i < 32'(capacity)) begin
-        free_phase_count += 32'(phase_o[i] == PHASE_FREE);
+        free_phase_count += 32'(phase_q[i] == PHASE_FREE);
       end else begin
-        outside_used |= phase_o[i] != PHASE_FREE;
+        outside_used |= phase_q[i] != PHASE_FREE;
       end
     end
   end

@@ -81,29 +81,6 @@ module onx_tag_timeout
   logic [TIME_W-1:0] s2_elapsed_q;
   logic s2_stale_q;
 
-  // slot state read at the index, as the scan starts on a slot
-  typedef struct packed {
-    logic              live;
-    phase_e            phase;
-    logic [TIME_W-1:0] issued;
-  } start_t;
-
-  start_t start_entries[NUM_TAGS];
-  start_t start;
-
-  for (genvar s = 0; s < NUM_TAGS; s++) begin : gen_start
-    assign start_entries[s] = '{live: live_i[s], phase: phase_i[s], issued: time_i[s]};
-  end
-
-  onx_tag_read #(
-      .entry_t(start_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_start_read (
-      .entries_i(start_entries),
-      .index_i  (index_q),
-      .entry_o  (start)
-  );
-
   function automatic logic time_written(
       input logic [SLOT_W-1:0] slot, input logic alloc_valid, input logic [SLOT_W-1:0] alloc_slot,
       input logic reissue_valid, input logic [SLOT_W-1:0] reissue_slot);
@@ -129,9 +106,9 @@ module onx_tag_timeout
       index_q <= index_q + SLOT_W'(1);
       s1_valid_q <= 1'b1;
       s1_slot_q <= index_q;
-      s1_live_q <= start.live;
-      s1_phase_q <= start.phase;
-      s1_time_q <= start.issued;
+      s1_live_q <= live_i[index_q];
+      s1_phase_q <= phase_i[index_q];
+      s1_time_q <= time_i[index_q];
       s1_stale_q <= time_written(
           index_q, alloc_valid_i, alloc_slot_i, reissue_valid_i, reissue_slot_i
       );
@@ -147,38 +124,6 @@ module onx_tag_timeout
   end
 
   // decision, on fresh slot state
-  typedef struct packed {
-    logic               live;
-    logic               unstamped;
-    phase_e             phase;
-    logic               waiting;
-    logic [CLEAR_W-1:0] index;
-    logic [GEN_W-1:0]   gen;
-  } fresh_t;
-
-  fresh_t fresh_entries[NUM_TAGS];
-  fresh_t fresh;
-
-  for (genvar s = 0; s < NUM_TAGS; s++) begin : gen_fresh
-    assign fresh_entries[s] = '{
-            live: live_i[s],
-            unstamped: unstamped_i[s],
-            phase: phase_i[s],
-            waiting: release_i[s].waiting,
-            index: release_i[s].index,
-            gen: gen_i[s]
-        };
-  end
-
-  onx_tag_read #(
-      .entry_t(fresh_t),
-      .DEPTH  (NUM_TAGS)
-  ) u_fresh_read (
-      .entries_i(fresh_entries),
-      .index_i  (s2_slot_q),
-      .entry_o  (fresh)
-  );
-
   logic enabled;
   logic expired;
   logic owned;
@@ -203,17 +148,17 @@ module onx_tag_timeout
   assign scan_slot_o = s2_slot_q;
 
   // a completion at the match stage in this cycle takes the slot, and the scan passes it by
-  assign scan_timeout_o = s2_valid_q && enabled && expired && s2_live_q && fresh.live &&
+  assign scan_timeout_o = s2_valid_q && enabled && expired && s2_live_q && live_i[s2_slot_q] &&
       !owned && !stale && err_space_i && !contain_i;
-  assign scan_stamp_o = s2_valid_q && fresh.unstamped && (fresh.phase != PHASE_FREE);
-  assign scan_free_o = s2_valid_q && (fresh.phase == PHASE_HELD) &&
-      (s2_phase_q == PHASE_HELD) && !fresh.unstamped && (!enabled || expired) && !stale;
-  assign scan_fold_o = s2_valid_q && fresh.waiting && !owned && clear_passed(
-      pulses_i, fresh.index
+  assign scan_stamp_o = s2_valid_q && unstamped_i[s2_slot_q] && (phase_i[s2_slot_q] != PHASE_FREE);
+  assign scan_free_o = s2_valid_q && (phase_i[s2_slot_q] == PHASE_HELD) &&
+      (s2_phase_q == PHASE_HELD) && !unstamped_i[s2_slot_q] && (!enabled || expired) && !stale;
+  assign scan_fold_o = s2_valid_q && release_i[s2_slot_q].waiting && !owned && clear_passed(
+      pulses_i, release_i[s2_slot_q].index
   );
 
   // timeout record names the requester and the tag
-  assign tag = ten_i ? {fresh.gen, s2_slot_q} : TAG_W'(s2_slot_q);
+  assign tag = ten_i ? {gen_i[s2_slot_q], s2_slot_q} : TAG_W'(s2_slot_q);
 
   always_comb begin
     tlp_dw0_t dw0;

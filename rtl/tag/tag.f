@@ -1,6 +1,4 @@
 onx_tag_pkg.sv
-onx_tag_read.sv
-onx_tag_bank.sv
 onx_tag_table.sv
 onx_tag_alloc.sv
 onx_tag_cpl.sv
