@@ -137,13 +137,14 @@ Targets and features not met or not built:
   from 25. Not cut: the outbound queue's host-side write ready (25) and the inbound queue's host side into
   the dispatcher ring (25 to 26). The retire to the slot table is now applied a cycle later, and measured in
   Yosys gates (`synth -flatten -noabc; ltp -noff`) `onx_ord_cpl_deliver` goes from 42 to 27 levels and
-  `onx_tag` at 32 slots from 52 to 43. The all-free test of the slot table is now registered, which takes
-  the free count out of the path through the width switch into the allocator. None of this is retimed with
-  `make synth sta`.
-- `make synth` of the full build has not been run on the current RTL. The slot table of `onx_tag` is now
-  split into banks of 32 slots and its reads into multiplexer modules that the flow maps one by one. Synthesized
-  alone at 256 tags with the synthesis step of `make pnr` (its `synth` stage run on `onx_tag`), the unit finishes in 22 to 26 minutes on a shared machine
-  (305,746 cells, no ABC call over about two minutes), where the flat unit had not finished after 30 minutes.
+  `onx_tag` at 32 slots from 52 to 43. Its worst remaining path runs from the free count through the
+  all-free test and the width switch into the allocator. None of this is retimed with `make synth sta`.
+- The flow's ABC mapping of `onx_tag` in the default-build synthesis runs for more than an hour per port on
+  a loaded machine, so `make synth` of the full build did not finish for the current RTL. A slot table split
+  into banks of 32 slots, with its reads in multiplexer modules, let the synthesis step of `make pnr` map
+  the unit alone at 256 tags in 22 to 26 minutes (305,746 cells), where the flat unit had not finished after
+  30. It is not in this release, because Verilator inlines the struct arrays those modules pass and the
+  simulator's C++ of `onx_tag` grew from about 16,000 to 112,000 lines, more than CI's build time allows.
 - From X, the MMIO test on the gate-level netlist is kept as an expected failure of `make gatesim`. The
   AXI slave's decode stages and the RAM macro wrappers' read flag, which let X reach the posted-write
   reservation counter, are now reset, but no gate-level netlist of the current RTL finished synthesis, so the
