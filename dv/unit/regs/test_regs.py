@@ -27,7 +27,7 @@ def test_regs(ports, tags, replay, payload):
     params = {"NUM_PORTS": ports, "NUM_TAGS": tags, "REPLAY_BYTES": replay,
               "MAX_PAYLOAD_BYTES": payload, **IDENT}
     env = {f"ONX_{k}": str(v) for k, v in params.items()}
-    sim.run("onx_regs", ["regs_tests", "cap_tests", "err_tests"], SOURCES, None, f"regs_p{ports}",
+    sim.run("onx_regs", ["regs_tests", "cap_tests", "log_tests"], SOURCES, None, f"regs_p{ports}",
             parameters=params, seed=11, extra_env=env)
 
 

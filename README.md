@@ -221,10 +221,13 @@ Weaknesses found by tests, proofs or reasoning:
   rewritten. The eqy proofs of M19, M25, M28, M34 and M40 take 30 s to 10 minutes each, so `make mutants`
   does not rerun them unless `MUTANT_EQY=1`. M19, M34 and M40 were rerun on the current RTL, M25 and M28 were
   not. The killed rows were run in three groups against the final RTL, not as one `make mutants`.
-- A clean-clone run of `.ci/run` with an empty HOME, on a machine loaded with layout and synthesis runs
-  (load average 20 to 30 on eight cores), spent 88 minutes in its coverage stage and stopped there on
-  nine failures, all fixed since: the data link proof's RAM model lacked the wrappers' new read reset, the
-  library and physical-layer unit benches did not compile onx_pkg ahead of the cover modules, and the
-  reference model's self-test read PME_CTRL back without its new timeout field. `make formal` and the
-  mutants then passed when run on their own. The CI time on an unloaded machine was not measured and is
-  likely well over the half-hour aim.
+- CI time on two cores is not yet inside its 60-minute limit, or not shown to be. The last clean-clone run
+  of `.ci/run` with an empty HOME, restricted to two cores of an otherwise idle machine (`taskset -c 0,1 bash
+  .ci/run`), took 24 s to set up, 45 s for lint and 222 s for elab, and its coverage stage had run 30
+  minutes with about half of the top-level simulations done when it was stopped, so the whole run would
+  have taken well over an hour. The four top-level coverage builds take 4 to 6 minutes each on two cores
+  and are most of the first 15 minutes. That run also failed one unit case: the register block's error-log
+  tests and the error unit's tests were both modules named `err_tests`, and with runs no longer started in
+  the source folder the error bench loaded the wrong one. The register block's module is now `log_tests`.
+  The formal stage, run alone on four shared cores, took 4 to 156 s a proof, and mutant runs with the
+  compiler cache took 14 to 31 s each, but neither stage was timed inside a complete two-core run.
