@@ -176,7 +176,8 @@ Weaknesses found by tests, proofs or reasoning:
   because its burst pointer leaves the host side at least three host cycles before the request does. The
   top-level test of the message after a Nak became owed reaches the fault it covers through the depth of
   the data link layer's transmit queue, which the specification does not give, so it tries 0 to 3 queued
-  reads.
+  reads. The stream test takes its bound from the writes whose B came before the APB write, which is
+  stricter than the specification when a write is accepted while the request crosses to the link side.
 - The specification does not decide between the least L1.2 stay and following an endpoint's CLKREQ# within
   5 always-on cycles when the endpoint asserts CLKREQ# early in the stay, and does not give the exit time
   for an exit cause that arrives before the port has sampled CLKREQ# high. The physical-layer model accepts
