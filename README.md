@@ -100,7 +100,7 @@ every-signal default, which together roughly halve the compile time.
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +222.5 ps (29 logic levels), +272.3 ps (28 levels), +13,789.6 ps, on an earlier netlist | `make synth sta` |
 | Cells and area of the default build | none | 997,319 cells, 170,227 µm² including the RAM macros, on an earlier netlist | `make synth` |
 | Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 6 of 17 pieces close: `msg`, `ord_cpl_deliver`, `fc`, `dll_rx`, `ord_rx_filter` and `pm` (with CLKREQ# and WAKE# now bounded into their synchronizer). The other 11 are not run | `make pnr` |
-| Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.9% of line source lines and 99.3% of branch source lines (99.8% and 99.4% of points), 15 of 15 cover points, over 145 runs of a clean-clone CI run in which the library and physical-layer unit benches did not build with coverage (fixed since) | `make coverage` |
+| Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.5% of branch source lines (99.6% and 98.9% of points), 15 of 15 cover points, over the coverage stage of a clean-clone two-core CI run in which one unit case failed on a module name clash (fixed since) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | every one killed, proved equivalent or waived (at most two) | 41 rows: 29 killed, 5 proved equivalent with eqy, M13 waived, and the lines of M07, M11, M14, M22, M27 and M36 rewritten by later changes (35 live rows) | `make mutants` |
@@ -222,13 +222,12 @@ Weaknesses found by tests, proofs or reasoning:
   rewritten. The eqy proofs of M19, M25, M28, M34 and M40 take 30 s to 10 minutes each, so `make mutants`
   does not rerun them unless `MUTANT_EQY=1`. M19, M34 and M40 were rerun on the current RTL, M25 and M28 were
   not. The killed rows were run in three groups against the final RTL, not as one `make mutants`.
-- CI time on two cores is not yet inside its 60-minute limit, or not shown to be. The last clean-clone run
-  of `.ci/run` with an empty HOME, restricted to two cores of an otherwise idle machine (`taskset -c 0,1 bash
-  .ci/run`), took 24 s to set up, 45 s for lint and 222 s for elab, and its coverage stage had run 30
-  minutes with about half of the top-level simulations done when it was stopped, so the whole run would
-  have taken well over an hour. The four top-level coverage builds take 4 to 6 minutes each on two cores
-  and are most of the first 15 minutes. That run also failed one unit case: the register block's error-log
-  tests and the error unit's tests were both modules named `err_tests`, and with runs no longer started in
-  the source folder the error bench loaded the wrong one. The register block's module is now `log_tests`.
-  The formal stage, run alone on four shared cores, took 4 to 156 s a proof, and mutant runs with the
-  compiler cache took 14 to 31 s each, but neither stage was timed inside a complete two-core run.
+- CI time on two cores is not shown inside its 60-minute limit. The last clean-clone run of `.ci/run` with an
+  empty HOME, restricted to two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`), took 24 s
+  to set up, 45 s for lint, 222 s for elab and 2,831 s for the coverage stage (257 cases, four top-level
+  coverage builds of 4 to 6 minutes each), 52 minutes in all before formal and mutants, and stopped there on
+  one failing case. The formal stage, run alone on four shared cores, took 4 to 156 s a proof, and mutant
+  runs with the compiler cache took 14 to 31 s each, so the whole run is estimated at over an hour. The
+  failing case came from two cocotb modules named `err_tests`, which the error bench could confuse once runs
+  no longer started in the source folder; the register block's module is now `log_tests`, and both unit
+  suites pass.
