@@ -71,15 +71,15 @@ module onx_fc
   fc_state_e state_q, state_d;
   logic link_down, load_rx, all_idle;
   logic [CLASSES-1:0] recorded_q;
-  logic dllp_in, dllp_init2, dllp_update;
+  logic dllp_in, dllp_init, dllp_init2, dllp_update;
 
   // initialization
   assign link_down = dl_state_i == DL_INACTIVE;
   assign dllp_in = fc_dllp_valid_i;
-  assign dllp_init2 = dllp_in && fc_dllp_i.init2;
-  // In FC_INIT2 a DLLP without init2 is an InitFC1 or an UpdateFC, which the decoded DLLP does
-  // not tell apart, so only InitFC2 or a TLP ends the exchange. After that it is an UpdateFC.
-  assign dllp_update = dllp_in && !fc_dllp_i.init2 && (state_q == FC_DONE);
+  assign dllp_init = dllp_in && !fc_dllp_i.update;
+  assign dllp_init2 = dllp_init && fc_dllp_i.init2;
+  // A partner that finished first sends only UpdateFC, so one ends FC_INIT2 as an InitFC2 does.
+  assign dllp_update = dllp_in && fc_dllp_i.update && (state_q inside {FC_INIT2, FC_DONE});
 
   always_comb begin
     state_d = state_q;
@@ -87,7 +87,7 @@ module onx_fc
       FC_IDLE:  if (dl_state_i == DL_INIT) state_d = FC_WAIT;
       FC_WAIT:  if (all_idle) state_d = FC_INIT1;
       FC_INIT1: if (recorded_q == '1) state_d = FC_INIT2;
-      FC_INIT2: if (dllp_init2 || rx_tlp_i) state_d = FC_DONE;
+      FC_INIT2: if (dllp_init2 || dllp_update || rx_tlp_i) state_d = FC_DONE;
       FC_DONE:  state_d = FC_DONE;
       default:  state_d = FC_IDLE;
     endcase
@@ -104,7 +104,7 @@ module onx_fc
       state_q <= state_d;
       if (state_q != FC_INIT1) begin
         recorded_q <= '0;
-      end else if (dllp_in) begin
+      end else if (dllp_init) begin
         recorded_q[fc_dllp_i.cls] <= 1'b1;
       end
     end
@@ -423,7 +423,7 @@ module onx_fc
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      record_cls[c] = (state_q == FC_INIT1) && dllp_in && !recorded_q[c] &&
+      record_cls[c] = (state_q == FC_INIT1) && dllp_init && !recorded_q[c] &&
                       (fc_dllp_i.cls == credit_class_e'(c));
       update_cls[c] = dllp_update && (fc_dllp_i.cls == credit_class_e'(c));
     end

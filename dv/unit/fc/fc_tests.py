@@ -42,7 +42,7 @@ class Env:
     async def start(self):
         d = self.dut
         d.rst_n.value = 0
-        for name in ("fc_dllp_valid", "fc_dllp_cls", "fc_dllp_init2", "fc_dllp_hdr", "fc_dllp_data",
+        for name in ("fc_dllp_valid", "fc_dllp_cls", "fc_dllp_init2", "fc_dllp_update", "fc_dllp_hdr", "fc_dllp_data",
                      "rx_tlp", "consume_valid", "consume_cls", "consume_data", "refund_valid",
                      "refund_cls", "refund_data", "free_valid", "free_cls", "free_data", "ret_p_hdr",
                      "ret_p_data", "ret_np_hdr", "rx_flush", "pm_flush", "commit_valid", "commit_cls",
@@ -84,9 +84,9 @@ class Env:
         for _ in range(n):
             await RisingEdge(self.dut.clk)
 
-    async def partner_dllp(self, cls, init2, hdr, data):
-        await self.step(fc_dllp_valid=1, fc_dllp_cls=cls, fc_dllp_init2=init2, fc_dllp_hdr=hdr,
-                        fc_dllp_data=data)
+    async def partner_dllp(self, cls, init2, hdr, data, update=0):
+        await self.step(fc_dllp_valid=1, fc_dllp_cls=cls, fc_dllp_init2=init2, fc_dllp_update=update,
+                        fc_dllp_hdr=hdr, fc_dllp_data=data)
 
     def sent_of(self, kind, since=0):
         return [x for c, x in self.sent if x.type == kind and c > since]
@@ -173,6 +173,33 @@ async def test_init_exchange(dut):
 
 
 @cocotb.test()
+async def test_init_after_partner_done(dut):
+    """A partner that finished first sends only UpdateFC: FC_INIT1 ignores them and one ends FC_INIT2."""
+    env = Env(dut)
+    await env.start()
+    partner = {P: (16, 64), NP: (8, 0), CPL: (0, 0)}
+    dut.dl_state.value = DL_INIT
+    await env.cycles(10)
+    for cls in (P, NP, CPL):
+        await env.partner_dllp(cls, 0, *partner[cls], update=1)
+    await env.cycles(20)
+    assert not env.sent_of(INIT2[P]), "an UpdateFC must not be recorded as an InitFC"
+    for cls in (P, NP, CPL):
+        await env.partner_dllp(cls, 1, *partner[cls])
+    await env.cycles(20)
+    assert env.sent_of(INIT2[P]), "InitFC2 from the partner records its values"
+    assert int(dut.fc_init_done.value) == 0
+    await env.partner_dllp(P, 0, 17, 65, update=1)
+    await env.cycles(2)
+    assert int(dut.fc_init_done.value) == 1, "an UpdateFC ends FC_INIT2"
+    dut.dl_state.value = DL_ACTIVE
+    await env.cycles(2)
+    tx, _ = await env.read()
+    assert tx[P] == (17, 65), "the UpdateFC that ends FC_INIT2 raises the limit"
+    assert tx[NP] == (8, 0xFFF)
+
+
+@cocotb.test()
 async def test_tx_gating(dut):
     """Random commits gated by the advertised credits never overdraw, including infinite ones."""
     rng = rng_for("tx_gating")
@@ -236,6 +263,7 @@ async def test_tx_gating(dut):
                 dut.fc_dllp_valid.value = 1
                 dut.fc_dllp_cls.value = cls
                 dut.fc_dllp_init2.value = 0
+                dut.fc_dllp_update.value = 1
                 dut.fc_dllp_hdr.value = limit[cls][0] % 256
                 dut.fc_dllp_data.value = 0 if limit[cls][1] is None else limit[cls][1] % 4096
                 await RisingEdge(dut.clk)
@@ -474,18 +502,18 @@ async def test_protocol_errors(dut):
     env = Env(dut)
     await env.start()
     await env.bring_up({P: (16, 64), NP: (8, 0), CPL: (0, 0)})
-    await env.partner_dllp(P, 0, 16, 64 + 2100)
+    await env.partner_dllp(P, 0, 16, 64 + 2100, update=1)
     await env.cycles(3)
     assert env.errors and env.errors[-1][1] == ERR_FC_PROTOCOL
     assert decode(env.errors[-1][2]).type == UPDATE[P]
     tx, _ = await env.read()
     assert tx[P] == (16, 64), "the bad update must be ignored"
     count = len(env.errors)
-    await env.partner_dllp(CPL, 0, 0, 5)
+    await env.partner_dllp(CPL, 0, 0, 5, update=1)
     await env.cycles(3)
     assert len(env.errors) > count and env.errors[-1][1] == ERR_FC_PROTOCOL
     count = len(env.errors)
-    await env.partner_dllp(NP, 0, 8 + 4, 0)
+    await env.partner_dllp(NP, 0, 8 + 4, 0, update=1)
     await env.cycles(3)
     assert len(env.errors) == count, "a legal update is not an error"
     tx, _ = await env.read()
@@ -629,7 +657,7 @@ async def test_tx_nullify_refund(dut):
         if (limit[cls][0] - used[cls][0]) % 256 < 1 or \
                 (limit[cls][1] - used[cls][1]) % 4096 < credits:
             limit[cls] = [used[cls][0] + partner[cls][0], used[cls][1] + partner[cls][1]]
-            await env.partner_dllp(cls, 0, limit[cls][0] % 256, limit[cls][1] % 4096)
+            await env.partner_dllp(cls, 0, limit[cls][0] % 256, limit[cls][1] % 4096, update=1)
             await check_avail()
         drive = {"commit_valid": 1, "commit_cls": cls, "commit_data": credits}
         used[cls][0] += 1

@@ -12,6 +12,7 @@ module onx_fc_tb
     input  logic        fc_dllp_valid,
     input  logic [ 1:0] fc_dllp_cls,
     input  logic        fc_dllp_init2,
+    input  logic        fc_dllp_update,
     input  logic [ 7:0] fc_dllp_hdr,
     input  logic [11:0] fc_dllp_data,
     input  logic        rx_tlp,
@@ -58,7 +59,7 @@ module onx_fc_tb
   logic [2:0][FC_HDR_W-1:0] hdr_avail;
   logic [2:0][FC_DATA_W-1:0] data_avail;
 
-  assign dllp.update = 1'b0;
+  assign dllp.update = fc_dllp_update;
   assign dllp.cls = credit_class_e'(fc_dllp_cls);
   assign dllp.init2 = fc_dllp_init2;
   assign dllp.hdr_fc = fc_dllp_hdr;
