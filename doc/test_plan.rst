@@ -617,7 +617,7 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``fc``
      - ``onx_fc``
      - 4,987
-     - Routed with no DRC violation (5,116 cells in this run). WC setup +499.2, WC hold +33.9, BC setup +966.6, BC hold +20.9
+     - Routed with no DRC violation (5,242 cells in this run). WC setup +481.1, WC hold +31.3, BC setup +961.3, BC hold +21.3
    * - ``dll_rx``
      - ``onx_dll_rx``, link clock
      - 7,868
