@@ -653,7 +653,7 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``dll_tx``
      - ``onx_dll_tx``, link clock
      - 30,733
-     - not finished
+     - Routed with no DRC violation (30,656 cells in this run). WC setup +248.3, WC hold +71.8, BC setup +519.5, BC hold +16.5
    * - ``cpl``
      - ``onx_cpl``
      - not measured
