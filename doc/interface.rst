@@ -464,7 +464,8 @@ Outbound TLPs of one port leave in this order:
 * Posted writes leave in the order their AWs were accepted.
 * A memory read or configuration request accepted after the B of a write to the same port leaves after every
   TLP of that write. Requests accepted before that B are unordered with the write.
-* Non-posted requests to one port leave in the order they were accepted.
+* Non-posted requests of one AXI channel to one port leave in the order they were accepted, while a read
+  and a configuration write are unordered.
 * Completions to inbound reads never pass earlier outbound posted writes unless the completion has RO set.
 * Posted writes may pass non-posted requests and completions that are blocked.
 * PME_Turn_Off leaves after every TLP of every write whose B was given before the ``PME_CTRL.TURN_OFF``
@@ -674,9 +675,10 @@ Tags and completion timeout
 ---------------------------
 
 Every non-posted request takes a slot of its port's tracker when it is queued for the link. The slot is
-freed once the request's response has been given on ``s_axi``, except that a slot whose request timed out or
-was outstanding when the port was contained is held for longer (see below). The tag width follows the
-requester enables of the root port's PCI Express capability.
+freed once every completion of the request has arrived and its response is queued for ``s_axi``, shortly
+before it is given. A slot whose request timed out or was outstanding when the port was contained is held
+for longer (see below). The tag width follows the requester enables of the root port's PCI Express
+capability.
 
 .. list-table::
    :header-rows: 1
