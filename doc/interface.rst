@@ -89,8 +89,8 @@ Always-on reset alone
 
 A port leaves every reset contained, with link training disabled, until software clears its containment
 status and sets ``PORT_CTRL.ENABLE``. Every crossing between two domains restarts empty when either domain
-is reset. An inbound write burst that is open on ``m_axi`` when its port's link side is reset is completed
-with ``WSTRB`` zero beats up to ``WLAST``.
+is reset. An inbound write burst that is open on ``m_axi`` when its port's link side is reset keeps the
+beats whose data the host side already holds, and is completed with ``WSTRB`` zero beats up to ``WLAST``.
 
 Ports
 -----
@@ -123,7 +123,8 @@ Clocks, resets and test
    * - ``test_mode_i``
      - 1
      - in
-     - Forces every clock gate open and bypasses the reset synchronizers. Tied low in operation.
+     - Forces every clock gate open and bypasses the reset synchronizers. Tied low in operation, because
+       the block does not operate normally while it is set.
 
 AXI4 slave (host clock)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -228,7 +229,8 @@ Packet interface (link clock, per port)
    * - ``phy_rx_valid_i``, ``phy_rx_data_i``, ``phy_rx_sop_i``, ``phy_rx_eop_i``, ``phy_rx_dllp_i``, ``phy_rx_last_dws_i``
      - as transmit
      - in
-     - Receive beats. There is no ready: the block takes one beat every cycle.
+     - Receive beats. There is no ready: the block takes one beat every cycle. ``phy_rx_valid_i`` may be
+       low between two beats of one packet.
    * - ``phy_rx_error_i``
      - 1
      - in
@@ -277,7 +279,7 @@ Packet interface (link clock, per port)
    * - ``perst_n_o``
      - 1
      - out
-     - PERST#, always-on clock, low from reset until ``PORT_CTRL.PERST_RELEASE`` is set
+     - PERST#, always-on clock, low during always-on reset and while ``PORT_CTRL.PERST_RELEASE`` is clear
    * - ``wake_n_i``
      - 1
      - in
@@ -415,11 +417,12 @@ Responses
    * - Exclusive access (``AxLOCK`` set)
      - Performed as a normal access, OKAY (an exclusive failure)
      - Performed as a normal access, OKAY
-   * - Target port contained or not enabled
+   * - Target port contained, not enabled, or its data link not active
      - SLVERR, all-ones, answered at once
      - W beats accepted and discarded, then SLVERR
    * - Completion with UR or CA status for a memory read
-     - SLVERR, all-ones, on every beat of that request not yet returned
+     - SLVERR, all-ones, on the beats of that MRd's bytes not yet returned. The burst's other MRd return
+       their data.
      - (not applicable)
    * - Poisoned completion for a memory read
      - SLVERR, all-ones, on the beats its data covers
@@ -457,7 +460,8 @@ Ordering and limits
   never waits on a link.
 * At most ``NUM_TAGS`` non-posted requests per port are outstanding on the link, and at most 32 with 5-bit
   tags (see Tags and completion timeout).
-* Error responses have strict priority over normal responses on R and B.
+* Error responses have strict priority over normal responses on R and B. A normal B already presented and
+  one queued behind it, or an R burst already started, may still go first.
 
 Outbound TLPs of one port leave in this order:
 
@@ -478,11 +482,11 @@ Settings and requests in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A request accepted on ``s_axi`` after the APB write that changes a window, an ECAM register or a port's
-``PORT_CTRL``, ``CPL_TIMEOUT`` or ``CRS_CTRL`` has completed is handled with the new value. The same holds
-for a request accepted after the B of a configuration write that changes a field of the root port's
-configuration space, such as Max_Payload_Size, Max_Read_Request_Size, the Device Control enables,
-Completion Timeout Value or Link Disable. A request accepted before that point may be handled with either
-value. A request that is outstanding while its completion timeout changes times out no earlier than the
+``PORT_CTRL``, ``CPL_TIMEOUT`` or ``CRS_CTRL`` has completed is handled with the new value. The same holds for
+a request accepted after the B of a configuration write that changes a field of the root port's configuration
+space, such as Max_Payload_Size, Max_Read_Request_Size, the Device Control enables, Completion Timeout Value
+or Link Disable. A request accepted before that point may be handled with either value, and each of its TLPs
+with either. A request that is outstanding while its completion timeout changes times out no earlier than the
 smaller of the two values allows and no later than the larger allows.
 
 When software clears ``PORT_CTRL.ENABLE``, or sets Link Disable or Secondary Bus Reset, while requests to
@@ -503,7 +507,8 @@ A TLP received on a port is handled by type.
      - Action
    * - MWr, address below 2^48, with no byte in the MSI range
      - Written to ``m_axi``
-   * - MWr in the MSI range (``MSI_BASE`` to ``MSI_LIMIT``, inclusive) of exactly one dword
+   * - MWr in the MSI range (``MSI_BASE`` to ``MSI_LIMIT``, inclusive) of exactly one dword, while
+       ``MSI_CTRL.ENABLE`` is set
      - Forwarded on the MSI side port. Any other write with a byte in the range, of another size or
        starting below ``MSI_BASE``, is an unsupported request: dropped and logged.
    * - MRd, address below 2^48, length at least one byte
@@ -539,12 +544,14 @@ bytes of the TLP. ``AxCACHE`` is 0011b when the No Snoop attribute is clear and 
 Read bursts use IDs 0 to 63, each owned by one burst until its last R beat; the IDs are split evenly
 between ports (with ``NUM_PORTS`` = 2, port 0 uses 0 to 31 and port 1 uses 32 to 63). Every posted write of
 port p uses AWID p. At most 64 read bursts and 32 write bursts are outstanding. When ``PORT_CTRL.STRICT_WRITE``
-is set, an AW of that port is issued only after every earlier write of the port has its B response.
+is set, an AW of that port is issued only after every earlier inbound write request of the port has its B
+responses. The bursts of one request may overlap.
 
 Completions are returned to the requester with completer ID {root bus, port, 0}, the request's tag (all 10
-bits), traffic class and attributes. Completion data is split so that no completion carries more than
-Max_Payload_Size bytes and every completion but the last ends on a 64-byte boundary of the address. The
-split is otherwise free (consecutive pieces may be merged up to Max_Payload_Size).
+bits), traffic class, RO and NS, and IDO while IDO Completion Enable is set. Completion data is split so that
+no completion carries more than Max_Payload_Size bytes and every completion but the last ends on a 64-byte
+boundary of the address. The split is otherwise free (consecutive pieces may be merged up to
+Max_Payload_Size).
 
 A read burst with ``RRESP`` other than OKAY ends the request with a completion with CA status for the
 remaining bytes. A write burst with ``BRESP`` other than OKAY is logged as an error of the port.
@@ -571,7 +578,8 @@ Messages
    * - LTR
      - Records the snoop and no-snoop latency values and their requirement bits in ``LTR_STATUS``
    * - Any other message
-     - Dropped silently (vendor type 1 and unlock) or logged as unsupported
+     - Dropped silently (vendor type 1 and unlock) or logged as unsupported (among them Vendor_Defined
+       Type 0, Set_Slot_Power_Limit and PM_Active_State_Nak)
 
 Ordering of inbound traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -657,7 +665,7 @@ A received TLP is checked on its last beat as follows, in this order.
    * - ``phy_rx_nullify_i`` set and the LCRC field is the bitwise inverse of the computed LCRC
      - Nullified: discarded silently
    * - ``phy_rx_nullify_i`` set and any other LCRC field
-     - Bad TLP: discarded, a Nak is scheduled and a bad TLP is logged (code 8 and ``ERR_COUNT``)
+     - Bad TLP: discarded, a Nak is scheduled and a bad TLP is counted (code 8 and ``ERR_COUNT``)
    * - ``phy_rx_nullify_i`` clear and a wrong LCRC, or a TLP of one beat
      - Bad TLP, as above
    * - Good LCRC and the sequence number is NEXT_RCV_SEQ
@@ -783,7 +791,8 @@ Errors and containment
    * - ERR_COR, ERR_NONFATAL, ERR_FATAL received
      - ``ROOT_ERR_STATUS``, interrupt
      - as received
-   * - Link down while enabled and not caused by software (Link Disable or Secondary Bus Reset)
+   * - Link down while enabled and not caused by software (Link Disable or Secondary Bus Reset) or after a
+       PME_Turn_Off was sent through the port
      - Containment
      - fatal
    * - An outbound queue head waits longer than ``STALL_LIMIT``
@@ -791,26 +800,29 @@ Errors and containment
      - fatal
 
 Containment of a port is triggered by a fatal error, by a received ERR_FATAL or ERR_NONFATAL when enabled in
-``CONTAIN_CTRL``, by link down, by an outbound stall, by a reset of another domain, or by software. On a
-trigger the port disables the link, stops forwarding in both directions, discards its outbound queues and
-replay buffer and every inbound posted TLP not yet issued on ``m_axi``. Bursts already issued on ``m_axi``
-complete normally and their read data is dropped.
+``CONTAIN_CTRL``, by link down, by an outbound stall, by a reset of another domain, or by software. A link
+down after PME_Turn_Off still contains the port (``CONTAIN_STATUS[3]``) but logs no error. On a trigger the
+port disables the link, stops forwarding in both directions, discards its outbound queues and replay buffer
+and every inbound posted TLP not yet issued on ``m_axi``, also one still waiting when the port is released.
+Bursts already issued on ``m_axi`` complete normally and their read data is dropped.
 
 Every AXI request to a contained port is answered within 2,000 host cycles of the trigger, provided the
-manager accepts responses and supplies W beats. A link-side trigger counts from the PHY event that causes
-it (the fall of ``phy_link_up_i``, or the last beat of the TLP). Because AXI returns same-ID responses in
-order, a request whose ID still has a response owed by another target is answered within 2,000 cycles of
-the later of the trigger and that response. A posted write whose last W beat was accepted before the trigger
-may get OKAY (it was committed to the outbound queue) or SLVERR, and either outcome is correct. A read
-gets its error response from its first beat not yet returned. A read whose completions all reached the port
-before the trigger may instead be answered whole with its data, because its beats may already be on their
-way to ``s_axi``. The port stays contained until software writes ones to clear every set bit of
-``CONTAIN_STATUS``. Link training is then allowed again if ``PORT_CTRL.ENABLE`` is set. Tag generations
-advance on a trigger, so a late completion never matches a later request.
+manager accepts responses and supplies W beats. A link-side trigger counts from the PHY event that causes it
+(the fall of ``phy_link_up_i``, or the last beat of the TLP). Because AXI returns same-ID responses in order,
+a request whose ID still has a response owed by another target is answered within 2,000 cycles of the later of
+the trigger and that response. A posted write whose last W beat was accepted before the trigger may get OKAY
+(it was committed to the outbound queue) or SLVERR, and either outcome is correct. A read gets its error
+response from its first beat not yet returned. A read whose completions all reached the port before the
+trigger may instead be answered whole with its data, because its beats may already be on their way to
+``s_axi``. The port stays contained until software writes ones to clear every set bit of ``CONTAIN_STATUS``.
+Link training is then allowed again if ``PORT_CTRL.ENABLE`` is set, but a release before the link has gone
+down keeps ``phy_link_disable_o`` high until ``phy_link_up_i`` falls, because the data link layer restarts
+only with the link. Tag generations advance on a trigger, so a late completion never matches a later request.
 
 Software may clear ``CONTAIN_STATUS`` before every owed response has been given. Each request that was
 outstanding at the trigger is still answered exactly once, as above, and requests accepted after the clear,
-once the link is up again, are forwarded as on any enabled port.
+once the link is up again, are forwarded as on any enabled port, also while posted writes queued before the
+trigger are still being discarded.
 
 Power management
 ----------------
@@ -889,13 +901,14 @@ time is used only when it is at least the port's own value in L1 PM Substates Ca
      - 50 per microsecond
 
 The port enters L1.2 in the always-on cycle in which it samples the CLKREQ# line high with L1.2 allowed,
-two to four always-on cycles after the line rises. The times are measured on the pins as follows, and the
-PHY model checks each of them.
+two to four always-on cycles after the line rises. A host request that the port forwards to its link is an
+exit cause at most 8 always-on cycles after its handshake on ``s_axi``. The times are measured on the pins as
+follows, and the PHY model checks each of them.
 
 * Stay. Once the line has been high for 4 always-on cycles, ``clkreq_n_oe_o`` does not rise (the port does
-  not assert CLKREQ#) earlier than 300 always-on cycles after the line rose, whatever exit cause arrives in
-  that time. When an exit cause is already present, ``clkreq_n_oe_o`` rises at most 310 always-on cycles
-  after the line rose. An exit cause that arrives before the port has sampled the line high makes it
+  not assert CLKREQ#) earlier than 300 always-on cycles after the line rose, whatever exit cause of its own
+  arrives in that time. When an exit cause is already present, ``clkreq_n_oe_o`` rises at most 310 always-on
+  cycles after the line rose. An exit cause that arrives before the port has sampled the line high makes it
   assert CLKREQ# at once, within 4 always-on cycles of the rise, and the link has then not entered L1.2.
   The link going down ends L1.2 at once.
 * Endpoint exit. An endpoint that asserts CLKREQ# in L1.2 is followed at any time: ``clkreq_n_oe_o`` rises
@@ -1035,7 +1048,7 @@ other address, or to a port at or above ``NUM_PORTS``, gets ``apb_pslverr_o``.
      - ``MSI_CTRL``
      - RW
      - 0
-     - [0] ``ENABLE``
+     - [0] ``ENABLE`` (clear: the range is ordinary memory)
    * - 0x040
      - ``TICK``
      - RW
@@ -1076,9 +1089,10 @@ other address, or to a port at or above ``NUM_PORTS``, gets ``apb_pslverr_o``.
      - 0
      - [31:0] PCIe base bits 63:32
 
-A window whose ``SIZE`` is below 12 behaves as ``SIZE`` 12. Bits of a base below ``SIZE`` are ignored. A
-window's ``RO`` and ``NS`` are sent only while Enable Relaxed Ordering and Enable No Snoop are set in Device
-Control of the window's port. ``WIN_CTRL`` reads back the bits as written.
+A window whose ``SIZE`` is below 12 behaves as ``SIZE`` 12. A window whose ``PORT`` is at or above
+``NUM_PORTS`` makes its requests unmapped. Bits of a base below ``SIZE`` are ignored. A window's ``RO`` and
+``NS`` are sent only while Enable Relaxed Ordering and Enable No Snoop are set in Device Control of the
+window's port. ``WIN_CTRL`` reads back the bits as written.
 
 .. list-table:: Port registers (p = 0 to ``NUM_PORTS`` - 1, base 0x1000 + 0x400 p)
    :header-rows: 1
@@ -1108,7 +1122,7 @@ Control of the window's port. ``WIN_CTRL`` reads back the bits as written.
      - 0x0000_0010
      - One bit per trigger: [0] software, [1] fatal error, [2] received ERR_NONFATAL, [3] link down,
        [4] host reset, [5] link reset, [6] outbound stall, [7] received ERR_FATAL. The port is contained while
-       any bit is set.
+       any bit is set. After a power-up, bits 3 and 5 may also be set.
    * - 0x00c
      - ``CONTAIN_CTRL``
      - RW
@@ -1150,7 +1164,8 @@ Control of the window's port. ``WIN_CTRL`` reads back the bits as written.
      - ``STALL_LIMIT``
      - RW
      - 0
-     - [15:0] outbound stall limit in units of 1,024 link cycles (0 disables)
+     - [15:0] outbound stall limit in units of 1,024 link cycles (0 disables). A new value applies to a
+       head already waiting, within one unit.
    * - 0x030
      - ``ERR_STATUS``
      - W1C
@@ -1166,7 +1181,8 @@ Control of the window's port. ``WIN_CTRL`` reads back the bits as written.
      - RO
      - 0
      - [4:0] code of the first error logged since ``ERR_STATUS`` was last all zero, [30] its header was not
-       captured (the header registers read zero), [31] valid
+       captured (the header registers read zero), [31] valid. Codes 8 to 11 and 13 to 15 set their
+       ``ERR_STATUS`` bit but are never logged here.
    * - 0x03c
      - ``ERR_SEVERITY``
      - RW
