@@ -198,10 +198,6 @@ Weaknesses found by tests, proofs or reasoning:
   the data link layer's transmit queue, which the specification does not give, so it tries 0 to 3 queued
   reads. The stream test takes its bound from the writes whose B came before the APB write, which is
   stricter than the specification when a write is accepted while the request crosses to the link side.
-- The specification does not decide between the least L1.2 stay and following an endpoint's CLKREQ# within
-  5 always-on cycles when the endpoint asserts CLKREQ# early in the stay, and does not give the exit time
-  for an exit cause that arrives before the port has sampled CLKREQ# high. The physical-layer model accepts
-  a rise up to 310 cycles after the line rose and does not check the second case.
 - Completion clearance holds 512 entries. A completion that is not yet clear when they are full is dropped
   and logged as unexpected, and its request ends by timeout. Intake waits once 16,384 completions are taken
   ahead of their clearance, so a longer flood behind a held posted write ends in a receiver overflow and
