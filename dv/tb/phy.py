@@ -1622,18 +1622,15 @@ class PhyModel:
             return
         if values[2] and not previous[2] and timing.substate == 2:
             held = self.now - rise
-            if held < timing.stay_ns - slack:
-                self._fail(f"CLKREQ# asserted by the root port {held:.0f} ns after the line rose for L1.2, "
-                           f"the stay is {timing.stay_ns:.0f} ns")
             if stay["line_low"] and stay["woken_by"][-1] == "endpoint":
-                # an endpoint that asserts CLKREQ# early in the stay is followed when the stay ends
+                # the stay binds only the port's own exit causes, so an endpoint is followed at any time
                 fall = stay["line_low"][-1]
-                allowed = fall + timing.follow_ns
-                if allowed < rise + timing.stay_ns:
-                    allowed = rise + timing.stay_latest_ns
-                if self.now > allowed + slack:
+                if self.now > fall + timing.follow_ns + slack:
                     self._fail(f"root port asserted CLKREQ# {self.now - fall:.0f} ns after the endpoint did, "
                                f"{held:.0f} ns after the line rose for L1.2")
+            elif held < timing.stay_ns - slack:
+                self._fail(f"CLKREQ# asserted by the root port {held:.0f} ns after the line rose for L1.2, "
+                           f"the stay is {timing.stay_ns:.0f} ns")
         if previous[0] >= 2 and values[0] == 0 and stay["line_low"]:
             waited = self.now - stay["line_low"][-1]
             if waited < timing.exit_ns - slack:
