@@ -649,7 +649,7 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``axi_mst``
      - ``onx_axi_mst``
      - 28,756
-     - not finished
+     - Routed with no DRC violation. WC setup +35.8, WC hold +64.4, BC setup +398.5, BC hold +18.3
    * - ``dll_tx``
      - ``onx_dll_tx``, link clock
      - 30,733
