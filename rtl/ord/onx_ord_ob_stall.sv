@@ -17,23 +17,30 @@ module onx_ord_ob_stall
   logic [CLASSES-1:0][UNIT_LOG2-1:0] prescale_q;
   logic [CLASSES-1:0] tick;
   logic [CLASSES-1:0][15:0] wait_q;
+  logic [CLASSES-1:0] reached_q, fired_q;
   logic [CLASSES-1:0] fire;
 
   // Each head's time unit starts with its wait, so a unit is never counted for less than a whole
-  // unit of waiting.
+  // unit of waiting. The count runs on to its ceiling rather than stopping at the limit, so a limit
+  // lowered below it still fires at the next unit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prescale_q <= '0;
       wait_q <= '0;
+      fired_q <= '0;
     end else begin
       for (int c = 0; c < CLASSES; c++) begin
         if (!waiting_i[c] || progress_i[c]) begin
           prescale_q[c] <= '0;
           wait_q[c] <= '0;
+          fired_q[c] <= 1'b0;
         end else begin
           prescale_q[c] <= prescale_q[c] + UNIT_LOG2'(1);
-          if (tick[c] && (wait_q[c] < limit_i)) begin
+          if (tick[c] && (wait_q[c] != '1)) begin
             wait_q[c] <= wait_q[c] + 16'd1;
+          end
+          if (fire[c]) begin
+            fired_q[c] <= 1'b1;
           end
         end
       end
@@ -46,10 +53,21 @@ module onx_ord_ob_stall
     end
   end
 
+  // The compare is registered. The count only moves on a tick, and the next tick is a unit away, so
+  // the flag is current whenever it is used.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reached_q <= '0;
+    end else begin
+      for (int c = 0; c < CLASSES; c++) begin
+        reached_q[c] <= (limit_i != '0) && ({1'b0, wait_q[c]} + 17'd1 >= {1'b0, limit_i});
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      fire[c] = tick[c] && waiting_i[c] && !progress_i[c] && (limit_i != '0) &&
-                (wait_q[c] + 16'd1 == limit_i);
+      fire[c] = tick[c] && waiting_i[c] && !progress_i[c] && reached_q[c] && !fired_q[c];
     end
   end
 
@@ -69,6 +87,8 @@ module onx_ord_ob_stall
   // assertions
   for (genvar c = 0; c < CLASSES; c++) begin : gen_checks
     `ONX_ASSERT(FireOncePerWait, clk_i, rst_ni, fire[c] |=> !fire[c])
+    `ONX_ASSERT(FireAtLimit, clk_i, rst_ni,
+                fire[c] |-> (($past(limit_i) != '0) && (32'(wait_q[c]) + 1 >= 32'($past(limit_i)))))
   end
 
 endmodule

@@ -633,6 +633,50 @@ async def test_stall_event(dut):
 
 
 @cocotb.test()
+async def test_stall_limit_lowered(dut):
+    """A limit written while a head waits applies to that head: lowered below its wait, the stall
+    event follows within one unit; lowered to a value still ahead of it, the event comes when the
+    head has waited the new limit."""
+    env = OutboundEnv(dut, make_rng("stall_lowered"), mps=256)
+    env.ready_prob = 1.0
+    env.refresh_prob = 1.0
+    env.gap_prob = 0.0
+    await env.start()
+    unit = 16
+    dut.stall_limit.value = 60
+
+    withhold(env, NP)
+    item = env.add_np("mrd32")
+    await wait_for(env, lambda: int(dut.u_arb.np_valid_i.value) == 1, what="read at the head")
+    await link_cycles(env, 20 * unit)
+    assert not env.stalls, f"stall event before the limit: {env.stalls}"
+    dut.stall_limit.value = 1
+    written = env.link_cycle
+    await link_cycles(env, 4 * unit)
+    assert len(env.stalls) == 1, f"stall events after lowering the limit: {env.stalls}"
+    late = env.stalls[0] - written
+    assert late <= unit + 4, f"stall {late} cycles after the lowered limit"
+    release(env, NP)
+    await env.drain()
+    assert item.emitted == 1
+
+    dut.stall_limit.value = 60
+    withhold(env, NP)
+    env.add_np("cfgrd")
+    await wait_for(env, lambda: int(dut.u_arb.np_valid_i.value) == 1, what="second read at the head")
+    start = env.link_cycle
+    await link_cycles(env, 3 * unit)
+    dut.stall_limit.value = 8
+    await link_cycles(env, 10 * unit)
+    assert len(env.stalls) == 2, f"stall events: {env.stalls}"
+    waited = env.stalls[1] - start
+    assert 8 * unit < waited <= 8 * unit + 6, f"stall after {waited} cycles against a limit of 8"
+    release(env, NP)
+    await env.drain()
+    env.check_commits()
+
+
+@cocotb.test()
 async def test_block_and_contain(dut):
     """No TLP starts while tx_block is set; containment drains the queues without sending or
     taking credits, and traffic after it is correct."""
