@@ -1,7 +1,8 @@
 `include "onx_assert.svh"
 
 module onx_skid #(
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    parameter bit IN_HELD_CHECK = 1'b1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -50,7 +51,11 @@ module onx_skid #(
   `ONX_ASSERT_KNOWN(InValidKnown, clk_i, rst_ni, in_valid_i)
   `ONX_ASSERT_KNOWN(OutReadyKnown, clk_i, rst_ni, out_ready_i)
   `ONX_ASSERT(SkidOnlyWhenMainFull, clk_i, rst_ni, skid_valid_q |-> main_valid_q)
-  `ONX_ASSERT_STABLE(InHeld, clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i)
   `ONX_ASSERT_STABLE(OutHeld, clk_i, rst_ni, out_valid_o, out_ready_i, out_data_o)
+
+  // a source whose offer may change on an event this cell cannot see checks its own offer
+  if (IN_HELD_CHECK) begin : gen_in_held
+    `ONX_ASSERT_STABLE(InHeld, clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i)
+  end
 
 endmodule

@@ -386,8 +386,10 @@ module onx_ord_ob_arb
 
   assign cpl_data_ready_o = fmt_cpl_pop;
 
+  // the formatter checks its own offer, which a restart of the crossing may change
   onx_skid #(
-      .WIDTH(OUT_W)
+      .WIDTH(OUT_W),
+      .IN_HELD_CHECK(1'b0)
   ) u_out (
       .clk_i      (link_clk_i),
       .rst_ni     (link_rst_ni),

@@ -47,7 +47,7 @@ module onx_ord_ob_fmt
   logic first_consume;
   logic [LINK_DWS_W-1:0] last_dws0;
 
-  logic active, go, sink, keep, hp, consume, last, pop, src_valid, abort_now;
+  logic active, go, sink, keep, hp, consume, last, pop, src_valid, abort_now, cut;
   credit_class_e cls;
   logic [1:0] rot;
   logic [COUNT_W-1:0] halves_now;
@@ -112,12 +112,17 @@ module onx_ord_ob_fmt
     end
   end
 
+  // A tlp cut by a restart of the crossing runs on to its length with zero filler and takes no
+  // further word, because the words that follow belong to tlps queued after the restart. The
+  // offered beat therefore changes in the first cycle of a restart and is stable after it.
+  assign cut = restart_i || (abort_q && !start_i);
+
   // header dwords go out in wire byte order
   always_comb begin
     for (int j = 0; j < LINK_DWS; j++) begin
       if (start_i && (j < 3 || start_tlp_i.hdr4)) begin
         lanes[j] = dw_swap(start_tlp_i.hdr[j]);
-      end else if (j < int'(last_dws)) begin
+      end else if ((j < int'(last_dws)) && !cut) begin
         lanes[j] = payload[j];
       end else begin
         lanes[j] = '0;
@@ -136,7 +141,7 @@ module onx_ord_ob_fmt
   assign out_abort_o = last && ((abort_q && !start_i) || abort_now);
 
   // a word leaves once its upper half is used, except one the next tlp starts in
-  assign pop = go && consume && (cls != CLASS_NP) &&
+  assign pop = go && consume && !cut && (cls != CLASS_NP) &&
                (hp || (halves_now == COUNT_W'(1))) && !((halves_now == COUNT_W'(1)) && keep);
   assign p_pop_o = pop && (cls == CLASS_P) && p_valid_i;
   assign cpl_pop_o = pop && (cls == CLASS_CPL) && cpl_valid_i;
@@ -196,7 +201,10 @@ module onx_ord_ob_fmt
   // assertions
   `ONX_ASSERT(StartWhenIdle, clk_i, rst_ni, start_i |-> !busy_q)
   `ONX_ASSERT(StartGoes, clk_i, rst_ni, start_i |-> go)
-  `ONX_ASSERT(PayloadPresent, clk_i, rst_ni, (go && consume && !restart_i) |-> src_valid)
+  `ONX_ASSERT(PayloadPresent, clk_i, rst_ni, (go && consume && !cut) |-> src_valid)
+  `ONX_ASSERT(BeatHeld, clk_i, rst_ni,
+              (out_valid_o && !out_ready_i) |=>
+              (out_valid_o && ($stable({out_beat_o, out_dws_o, out_abort_o}) || $rose(restart_i))))
   `ONX_ASSERT(ShapeMatches, clk_i, rst_ni, start_i |-> (start_shape_i == tlp_shape(
                                            start_tlp_i.hdr4, start_tlp_i.len, start_tlp_i.lane)))
   `ONX_ASSERT(NpSingleDword, clk_i, rst_ni,

@@ -61,6 +61,7 @@ class OutboundEnv:
         self.gap_prob = 0.15
         self.epoch = 0
         self.items = []
+        self.aborted = 0
 
     # setup
     async def start(self):
@@ -383,6 +384,7 @@ class OutboundEnv:
     # checking
     def _received(self, raw, abort):
         assert len(raw) == 4 * self.dws, f"tl_tx_dws {self.dws} against {len(raw) // 4} dwords sent"
+        self.aborted += abort
         if abort or self.sop_cycle <= self.lenient_before:
             return
         tlp = Tlp.unpack(raw)
@@ -778,6 +780,55 @@ async def reset_one_side(dut, host):
     late = [i for i in env.items if i.seq is not None and i.hs_epoch == epoch and i.expected
             and i.epochs <= {epoch}]
     assert len(late) > 60, "traffic after the reset must be checked"
+    for item in late:
+        assert item.emitted == len(item.expected), f"{NAMES[item.cls]} {item.ident} lost after reset"
+
+
+async def restart_settled(env):
+    """Waits for the crossing restart to begin and end; returns the host epoch after it."""
+    dut = env.dut
+    await wait_for(env, lambda: int(dut.ob_restart.value) or int(dut.l_restart.value) or
+                   not int(dut.p_hdrs_free.value), what="restart seen")
+    await wait_for(env, lambda: not int(dut.ob_restart.value) and not int(dut.l_restart.value) and
+                   int(dut.p_hdrs_free.value) > 0, what="restart done")
+    env.lenient_before = env.link_cycle
+    # entries the queue took before it saw the restart are gone with it
+    for cls in (P, NP, CPL):
+        env.pending[cls] = [i for i in env.pending[cls] if i.hs_epoch == env.epoch]
+    return env.epoch
+
+
+@cocotb.test()
+async def test_reset_host_during_tlp(dut):
+    """The host side is reset while long posted TLPs leave on a slow link, with more bursts queued
+    at once after each restart. Each cut TLP keeps its length and ends aborted, and every burst
+    queued after the last restart is sent whole and in order."""
+    env = OutboundEnv(dut, make_rng("reset_slow"), mps=512)
+    env.ready_prob = 0.15
+    await env.start()
+    rounds = 6
+    for _ in range(rounds):
+        for _ in range(3):
+            env.add_burst(dense=True, words=16)
+        await wait_for(env, lambda: env.in_tlp and len(env.beats) >= 2 and
+                       (env.dws + 3) // 4 - len(env.beats) >= 8, limit=50000, what="a TLP under way")
+        await link_cycles(env, env.rng.randrange(6))
+        aborted = env.aborted
+        env.lenient_before = 1 << 60
+        dut.aresetn.value = 0
+        await Timer(env.rng.randrange(4, 80), unit="ns")
+        dut.aresetn.value = 1
+        await restart_settled(env)
+        for _ in range(3):
+            env.add_burst(dense=True, words=16)
+        await wait_for(env, lambda: env.aborted > aborted, limit=50000, what="the cut TLP")
+    epoch = env.epoch
+    random_mix(env, 20, 10, 10)
+    await env.drain()
+    assert env.epoch == epoch
+    late = [i for i in env.items if i.seq is not None and i.hs_epoch == epoch and i.expected
+            and i.epochs <= {epoch}]
+    assert len(late) > 30, "traffic after the last reset must be checked"
     for item in late:
         assert item.emitted == len(item.expected), f"{NAMES[item.cls]} {item.ident} lost after reset"
 
