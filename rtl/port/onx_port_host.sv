@@ -154,8 +154,45 @@ module onx_port_host
     port_status_o.contained = contained_i;
   end
 
-  // no new request while the outbound queues still discard what a containment left in them
-  assign port_ready_o = !contained_i && port_status_o.dl_active && !ob_discard_i;
+  // The link side discards the outbound queues while the port is contained or its data link is
+  // down, and after either ends it goes on until the queues are empty. Requests after a release
+  // are held at the queue inputs until that discard has ended, because anything queued beside the
+  // old entries would be discarded with them. A discard with no containment behind it refuses new
+  // requests as before. The hold lasts at least the round trip of the release through both
+  // synchronizers, so a discard that has not yet shown the containment cannot end it.
+  localparam int unsigned ROUND_TRIP = 8;
+  localparam int unsigned AGE_W = $clog2(ROUND_TRIP + 1);
+
+  logic hold_q, aged, held;
+  logic [AGE_W-1:0] age_q;
+
+  assign port_ready_o = !contained_i && port_status_o.dl_active && (hold_q || !ob_discard_i);
+  assign aged = age_q == AGE_W'(ROUND_TRIP);
+
+  // while contained the queues take entries as before, so a dropped burst can still cancel its words
+  assign held = hold_q && !contained_i;
+
+  always_ff @(posedge aclk_i or negedge aresetn_i) begin
+    if (!aresetn_i) begin
+      hold_q <= 1'b1;
+      age_q  <= '0;
+    end else begin
+      hold_q <= contained_i || (hold_q && (ob_discard_i || !aged));
+      if (contained_i) begin
+        age_q <= '0;
+      end else if (hold_q && !aged) begin
+        age_q <= age_q + AGE_W'(1);
+      end
+    end
+  end
+
+  logic queue_p_data_valid, queue_p_data_ready, queue_p_hdr_valid, queue_p_hdr_ready;
+  logic queue_np_valid;
+
+  assign queue_p_data_valid = ob_p_data_valid_i && !held;
+  assign queue_p_hdr_valid = ob_p_hdr_valid_i && !held;
+  assign ob_p_data_ready_o = queue_p_data_ready && !held;
+  assign ob_p_hdr_ready_o = queue_p_hdr_ready && !held;
 
   // link configuration into the link domain
   logic [$bits(port_link_cfg_t)-1:0] link_cfg_word;
@@ -180,6 +217,7 @@ module onx_port_host
   // tracker
   logic ob_np_valid;
   logic ob_np_ready;
+  logic tag_np_ready;
   ob_np_t ob_np;
   logic ib_cpl_valid;
   logic ib_cpl_ready;
@@ -208,7 +246,7 @@ module onx_port_host
       .tag_req_ready_o(tag_req_ready_o),
       .tag_req_i(tag_req_i),
       .ob_np_valid_o(ob_np_valid),
-      .ob_np_ready_i(ob_np_ready),
+      .ob_np_ready_i(tag_np_ready),
       .ob_np_o(ob_np),
       .ib_cpl_valid_i(ib_cpl_valid),
       .ib_cpl_ready_o(ib_cpl_ready),
@@ -236,19 +274,22 @@ module onx_port_host
   );
 
   // outbound queues, read on the link side
+  assign queue_np_valid = ob_np_valid && !held;
+  assign tag_np_ready = ob_np_ready && !held;
+
   onx_ord_ob_queue u_ob_queue (
       .aclk_i(port_clk_i),
       .aresetn_i(aresetn_i),
       .test_mode_i(test_mode_i),
-      .ob_p_data_valid_i(ob_p_data_valid_i),
-      .ob_p_data_ready_o(ob_p_data_ready_o),
+      .ob_p_data_valid_i(queue_p_data_valid),
+      .ob_p_data_ready_o(queue_p_data_ready),
       .ob_p_data_i(ob_p_data_i),
-      .ob_p_hdr_valid_i(ob_p_hdr_valid_i),
-      .ob_p_hdr_ready_o(ob_p_hdr_ready_o),
+      .ob_p_hdr_valid_i(queue_p_hdr_valid),
+      .ob_p_hdr_ready_o(queue_p_hdr_ready),
       .ob_p_hdr_i(ob_p_hdr_i),
       .ob_p_words_free_o(ob_p_words_free_o),
       .ob_p_hdrs_free_o(ob_p_hdrs_free_o),
-      .ob_np_valid_i(ob_np_valid),
+      .ob_np_valid_i(queue_np_valid),
       .ob_np_ready_o(ob_np_ready),
       .ob_np_i(ob_np),
       .ob_cpl_hdr_valid_i(ob_cpl_hdr_valid_i),
