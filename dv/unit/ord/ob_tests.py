@@ -61,6 +61,7 @@ class OutboundEnv:
         self.gap_prob = 0.15
         self.epoch = 0
         self.items = []
+        self.aborted = 0
 
     # setup
     async def start(self):
@@ -383,6 +384,7 @@ class OutboundEnv:
     # checking
     def _received(self, raw, abort):
         assert len(raw) == 4 * self.dws, f"tl_tx_dws {self.dws} against {len(raw) // 4} dwords sent"
+        self.aborted += abort
         if abort or self.sop_cycle <= self.lenient_before:
             return
         tlp = Tlp.unpack(raw)
@@ -633,6 +635,50 @@ async def test_stall_event(dut):
 
 
 @cocotb.test()
+async def test_stall_limit_lowered(dut):
+    """A limit written while a head waits applies to that head: lowered below its wait, the stall
+    event follows within one unit; lowered to a value still ahead of it, the event comes when the
+    head has waited the new limit."""
+    env = OutboundEnv(dut, make_rng("stall_lowered"), mps=256)
+    env.ready_prob = 1.0
+    env.refresh_prob = 1.0
+    env.gap_prob = 0.0
+    await env.start()
+    unit = 16
+    dut.stall_limit.value = 60
+
+    withhold(env, NP)
+    item = env.add_np("mrd32")
+    await wait_for(env, lambda: int(dut.u_arb.np_valid_i.value) == 1, what="read at the head")
+    await link_cycles(env, 20 * unit)
+    assert not env.stalls, f"stall event before the limit: {env.stalls}"
+    dut.stall_limit.value = 1
+    written = env.link_cycle
+    await link_cycles(env, 4 * unit)
+    assert len(env.stalls) == 1, f"stall events after lowering the limit: {env.stalls}"
+    late = env.stalls[0] - written
+    assert late <= unit + 4, f"stall {late} cycles after the lowered limit"
+    release(env, NP)
+    await env.drain()
+    assert item.emitted == 1
+
+    dut.stall_limit.value = 60
+    withhold(env, NP)
+    env.add_np("cfgrd")
+    await wait_for(env, lambda: int(dut.u_arb.np_valid_i.value) == 1, what="second read at the head")
+    start = env.link_cycle
+    await link_cycles(env, 3 * unit)
+    dut.stall_limit.value = 8
+    await link_cycles(env, 10 * unit)
+    assert len(env.stalls) == 2, f"stall events: {env.stalls}"
+    waited = env.stalls[1] - start
+    assert 8 * unit < waited <= 8 * unit + 6, f"stall after {waited} cycles against a limit of 8"
+    release(env, NP)
+    await env.drain()
+    env.check_commits()
+
+
+@cocotb.test()
 async def test_block_and_contain(dut):
     """No TLP starts while tx_block is set; containment drains the queues without sending or
     taking credits, and traffic after it is correct."""
@@ -734,6 +780,55 @@ async def reset_one_side(dut, host):
     late = [i for i in env.items if i.seq is not None and i.hs_epoch == epoch and i.expected
             and i.epochs <= {epoch}]
     assert len(late) > 60, "traffic after the reset must be checked"
+    for item in late:
+        assert item.emitted == len(item.expected), f"{NAMES[item.cls]} {item.ident} lost after reset"
+
+
+async def restart_settled(env):
+    """Waits for the crossing restart to begin and end; returns the host epoch after it."""
+    dut = env.dut
+    await wait_for(env, lambda: int(dut.ob_restart.value) or int(dut.l_restart.value) or
+                   not int(dut.p_hdrs_free.value), what="restart seen")
+    await wait_for(env, lambda: not int(dut.ob_restart.value) and not int(dut.l_restart.value) and
+                   int(dut.p_hdrs_free.value) > 0, what="restart done")
+    env.lenient_before = env.link_cycle
+    # entries the queue took before it saw the restart are gone with it
+    for cls in (P, NP, CPL):
+        env.pending[cls] = [i for i in env.pending[cls] if i.hs_epoch == env.epoch]
+    return env.epoch
+
+
+@cocotb.test()
+async def test_reset_host_during_tlp(dut):
+    """The host side is reset while long posted TLPs leave on a slow link, with more bursts queued
+    at once after each restart. Each cut TLP keeps its length and ends aborted, and every burst
+    queued after the last restart is sent whole and in order."""
+    env = OutboundEnv(dut, make_rng("reset_slow"), mps=512)
+    env.ready_prob = 0.15
+    await env.start()
+    rounds = 6
+    for _ in range(rounds):
+        for _ in range(3):
+            env.add_burst(dense=True, words=16)
+        await wait_for(env, lambda: env.in_tlp and len(env.beats) >= 2 and
+                       (env.dws + 3) // 4 - len(env.beats) >= 8, limit=50000, what="a TLP under way")
+        await link_cycles(env, env.rng.randrange(6))
+        aborted = env.aborted
+        env.lenient_before = 1 << 60
+        dut.aresetn.value = 0
+        await Timer(env.rng.randrange(4, 80), unit="ns")
+        dut.aresetn.value = 1
+        await restart_settled(env)
+        for _ in range(3):
+            env.add_burst(dense=True, words=16)
+        await wait_for(env, lambda: env.aborted > aborted, limit=50000, what="the cut TLP")
+    epoch = env.epoch
+    random_mix(env, 20, 10, 10)
+    await env.drain()
+    assert env.epoch == epoch
+    late = [i for i in env.items if i.seq is not None and i.hs_epoch == epoch and i.expected
+            and i.epochs <= {epoch}]
+    assert len(late) > 30, "traffic after the last reset must be checked"
     for item in late:
         assert item.emitted == len(item.expected), f"{NAMES[item.cls]} {item.ident} lost after reset"
 
