@@ -636,7 +636,7 @@ buffer lacks room for it or 2,048 TLPs are unacknowledged.
 
 A TLP whose host-side source restarts while the TLP is being sent (a restart of the outbound crossing) is
 ended early and nullified, as PCI Express allows a transmitter to do. It keeps the length its header gives,
-and the payload after the point of the restart is filler. The port sends it as follows.
+and the payload after the point of the restart is zero filler. The port sends it as follows.
 
 * ``phy_tx_nullify_o`` is set on its last beat, and the PHY ends it with EDB instead of END.
 * Its LCRC field holds the bitwise inverse of the LCRC computed over its sequence bytes and every TLP byte
@@ -821,8 +821,8 @@ only with the link. Tag generations advance on a trigger, so a late completion n
 
 Software may clear ``CONTAIN_STATUS`` before every owed response has been given. Each request that was
 outstanding at the trigger is still answered exactly once, as above, and requests accepted after the clear,
-once the link is up again, are forwarded as on any enabled port, also while posted writes queued before the
-trigger are still being discarded.
+once the link is up again, are forwarded as on any enabled port. A request accepted while the port still
+discards what the containment left in its outbound queues is held until that discard has ended.
 
 Power management
 ----------------
