@@ -660,8 +660,8 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
      - not finished
    * - ``regs``
      - ``onx_regs``
-     - not measured
-     - not finished
+     - 16,296
+     - Routed with no DRC violation. WC setup +182.1, WC hold +53.5, BC setup +457.5, BC hold +18.9
    * - ``axi_slv``
      - ``onx_axi_slv``
      - not measured
