@@ -24,13 +24,15 @@ module onx_axi_slv_cfg
   logic [PAGE_W-1:0] mrrs_mask_q[NUM_PORTS];
 
   // window limits and translation offsets
-  // bits 11:0 of both bases are ignored, so a window is a whole number of pages and an axi page
-  // maps onto one pcie page
+  // base bits below the window size are ignored, so a window is aligned to its size and an axi
+  // page maps onto one pcie page
   always_comb begin
     for (int unsigned w = 0; w < NUM_WINDOWS; w++) begin
       logic [5:0] size_log2;
       logic [SHIFT_W-1:0] shift;
+      logic [PCIE_PAGE_W-1:0] align_mask;
       logic [AXI_PAGE_W-1:0] base;
+      logic [PCIE_PAGE_W-1:0] pcie_base;
 
       size_log2 = window_cfg_i[w].size_log2;
       if (size_log2 < SIZE_LOG2_MIN) begin
@@ -39,12 +41,14 @@ module onx_axi_slv_cfg
         size_log2 = SIZE_LOG2_MAX;
       end
       shift = SHIFT_W'(size_log2 - SIZE_LOG2_MIN);
-      base = window_cfg_i[w].axi_base[AXI_ADDR_W-1:PAGE_W];
+      align_mask = '1 << shift;
+      base = window_cfg_i[w].axi_base[AXI_ADDR_W-1:PAGE_W] & align_mask[AXI_PAGE_W-1:0];
+      pcie_base = window_cfg_i[w].pcie_base[PCIE_ADDR_W-1:PAGE_W] & align_mask;
 
       window_d[w].enable = window_cfg_i[w].enable;
       window_d[w].base = base;
       window_d[w].limit = {1'b0, base} + ((AXI_PAGE_W + 1)'(1) << shift);
-      window_d[w].delta = window_cfg_i[w].pcie_base[PCIE_ADDR_W-1:PAGE_W] - PCIE_PAGE_W'(base);
+      window_d[w].delta = pcie_base - PCIE_PAGE_W'(base);
       window_d[w].port = window_cfg_i[w].port;
       window_d[w].ro = window_cfg_i[w].ro;
       window_d[w].ns = window_cfg_i[w].ns;
@@ -93,6 +97,9 @@ module onx_axi_slv_cfg
     `ONX_ASSERT_KNOWN(window_known_a, clk_i, rst_ni, window_q[w])
     `ONX_ASSERT(window_nonempty_a, clk_i, rst_ni,
                 window_q[w].enable |-> window_q[w].limit > {1'b0, window_q[w].base})
+    `ONX_ASSERT(window_aligned_a, clk_i, rst_ni,
+                window_q[w].enable |-> ({1'b0, window_q[w].base} &
+                                        (window_q[w].limit - {1'b0, window_q[w].base} - 1'b1)) == '0)
   end
 
 endmodule

@@ -64,10 +64,15 @@ class Window:
     ro: int = 0
     ns: int = 0
 
+    def size(self):
+        return min(max(self.size_log2, 12), 48)
+
     def span(self):
-        base = self.axi_base & ~(PAGE - 1)
-        size = min(max(self.size_log2, 12), 48)
-        return base, base + (1 << size)
+        base = self.axi_base & ~((1 << self.size()) - 1)
+        return base, base + (1 << self.size())
+
+    def pcie_start(self):
+        return self.pcie_base & ~((1 << self.size()) - 1)
 
 
 @dataclass
@@ -177,7 +182,7 @@ def decode(host, ports, port_ready, num_ports, addr, beats, size, burst):
                 return Route("error", DECERR)
             if burst != INCR or size > 5 or (first // PAGE) != (last // PAGE):
                 return Route("error", SLVERR)
-            pcie = ((w.pcie_base & ~(PAGE - 1)) + (addr - lo)) & ((1 << 64) - 1)
+            pcie = (w.pcie_start() + (addr - lo)) & ((1 << 64) - 1)
             return port_gate(w.port, Route("mem", port=w.port, addr=pcie, ro=w.ro, ns=w.ns))
     return Route("error", DECERR)
 

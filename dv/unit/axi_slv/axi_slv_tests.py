@@ -52,11 +52,11 @@ async def test_windows(dut):
     env = await setup(dut)
     rng = random.Random(SEED)
     w = env.host.windows
-    # window 5 overlaps the end of window 0 and window 4 the start of window 3; lower numbers win
-    w[5] = ref.Window(enable=1, axi_base=0x0010_000f_0000, size_log2=17,
+    # window 5 holds window 0 and window 4 holds window 3; lower numbers win
+    w[5] = ref.Window(enable=1, axi_base=0x0010_0000_0000, size_log2=21,
                       pcie_base=0x0000_0002_4000_0000, port=1 % env.n, ro=1, ns=0)
-    w[4] = ref.Window(enable=1, axi_base=0x001f_ffff_f000, size_log2=13,
-                      pcie_base=0x0000_0000_f000_3000, port=2 % env.n, ro=0, ns=1)
+    w[4] = ref.Window(enable=1, axi_base=0x0020_0000_0000, size_log2=33,
+                      pcie_base=0x0000_0000_0000_0000, port=2 % env.n, ro=0, ns=1)
     env.apply_cfg()
     await ClockCycles(dut.aclk, 4)
 
@@ -69,7 +69,7 @@ async def test_windows(dut):
     await gather(env.read(hi0 - 32), env.read(hi0 + 0x8000), env.read(lo3 - 0x1000),
                  env.read(lo3), env.read(0x0050_0000_0000), env.write(0x0050_0000_0000, b"\1" * 8))
     route = ref.decode(env.host, env.ports, env.port_ready, env.n, hi0 + 0x8000, 1, 5, INCR)
-    assert route.kind == "mem" and route.addr == 0x0000_0002_4001_8000 or env.n < 2
+    assert route.kind == "mem" and route.addr == 0x0000_0002_4010_8000 or env.n < 2
 
     # a disabled window decodes as unmapped
     w[7].enable = 0
@@ -81,6 +81,43 @@ async def test_windows(dut):
     env.apply_cfg()
     await ClockCycles(dut.aclk, 4)
     await env.read(w[7].axi_base + 0x100)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_window_base_low_bits(dut):
+    """Base bits below SIZE are ignored in both bases, at every SIZE."""
+    env = await setup(dut)
+    rng = random.Random(SEED + 2)
+    w = env.host.windows
+    env.host.ecam_enable = 0
+    w[0] = ref.Window(enable=1, axi_base=0x5000_3000, size_log2=20, pcie_base=0x8003_5000,
+                      port=0, ro=0, ns=0)
+    env.apply_cfg()
+    await ClockCycles(dut.aclk, 4)
+    for addr, pcie in [(0x5000_0100, 0x8000_0100), (0x5000_3100, 0x8000_3100),
+                       (0x500f_ffc0, 0x800f_ffc0)]:
+        route = ref.decode(env.host, env.ports, env.port_ready, env.n, addr, 1, 5, INCR)
+        assert route.kind == "mem" and route.addr == pcie
+        await env.read(addr)
+    r = await env.read(0x5010_0000)
+    assert int(r.resp) == DECERR
+
+    for size in range(13, 48):
+        mask = (1 << size) - 1
+        axi = rng.randrange(1 << 48) & ~mask
+        pcie = rng.randrange(1 << 64) & ~mask
+        low_axi = rng.randrange(1, 1 << (size - 12)) << 12
+        low_pcie = rng.randrange(1, 1 << (size - 12)) << 12
+        w[0] = ref.Window(enable=1, axi_base=axi | low_axi, size_log2=size,
+                          pcie_base=pcie | low_pcie, port=size % env.n, ro=0, ns=0)
+        env.apply_cfg()
+        await ClockCycles(dut.aclk, 4)
+        for offset in [0x40, low_axi + 0x100, mask - 0x3f]:
+            route = ref.decode(env.host, env.ports, env.port_ready, env.n, axi + offset, 1, 5, INCR)
+            assert route.kind == "mem" and route.addr == pcie + offset
+            await gather(env.read(axi + offset),
+                         env.write(axi + offset, bytes(rng.randrange(256) for _ in range(32))))
     await finish(env)
 
 
