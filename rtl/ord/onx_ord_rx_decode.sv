@@ -75,8 +75,7 @@ module onx_ord_rx_decode
               info_o.route = RX_POSTED;
             end
           end
-          MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL, MSG_LTR, MSG_PM_ACTIVE_NAK,
-          MSG_SET_SLOT_POWER, MSG_UNLOCK, MSG_VENDOR_0, MSG_VENDOR_1: begin
+          MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL, MSG_LTR, MSG_UNLOCK, MSG_VENDOR_1: begin
             info_o.route = RX_EVENT;
           end
           default: begin

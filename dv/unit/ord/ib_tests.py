@@ -22,7 +22,10 @@ DL_INACTIVE, DL_INIT, DL_ACTIVE = 0, 1, 2
 ERR = {"malformed": 1, "unsupported": 2, "poisoned": 3, "unexpected": 5, "overflow": 6}
 CAP = (32, 256, 32)
 MSG_QUEUED = (0x20, 0x21, 0x22, 0x23, 0x24, 0x25, 0x26, 0x27, 0x18, 0x1B)
-MSG_EVENT = (0x30, 0x31, 0x33, 0x10, 0x14, 0x50, 0x00, 0x7E, 0x7F)
+MSG_EVENT = (0x30, 0x31, 0x33, 0x10, 0x00, 0x7F)
+# messages a root port does not implement: PM_Active_State_Nak, Set_Slot_Power_Limit, Vendor_Defined
+# Type 0 and OBFF
+MSG_UNSUPPORTED = (0x14, 0x50, 0x7E, 0x12)
 # completions the build holds waiting for clearance
 WAIT_DEPTH = int(os.environ.get("ORD_WAIT_DEPTH", "256"))
 # completions taken ahead of their clearance at most, a quarter of the clearance count range
@@ -289,8 +292,8 @@ class InboundEnv:
             route = 0b100 if code < 0x28 and code >= 0x20 else (0b000 if code == 0x18 else 0b101)
             return message(code, route, requester=rng.randrange(1 << 16))
         code = rng.choice(MSG_EVENT)
-        data = bytes(rng.getrandbits(8) for _ in range(4)) if code in (0x50, 0x7F) else b""
-        tc = rng.randrange(8) if code in (0x7E, 0x7F) else 0
+        data = bytes(rng.getrandbits(8) for _ in range(4)) if code == 0x7F else b""
+        tc = rng.randrange(8) if code == 0x7F else 0
         return message(code, 0b000 if code >= 0x30 else 0b100, data=data, tc=tc,
                        requester=rng.randrange(1 << 16), dw2=rng.getrandbits(32),
                        dw3=rng.getrandbits(32))
@@ -572,6 +575,34 @@ async def test_rx_cpl_line_rate(dut):
             env.send(env.cpl(dws=dws))
     await env.drain()
     assert env.got["cpl"] == 36 and env.got["err"] == 0
+    await env.credits_back()
+
+
+@cocotb.test()
+async def test_rx_unnamed_messages(dut):
+    """Messages the port does not implement are logged as unsupported requests, whatever their
+    routing, while Unlock and Vendor_Defined Type 1 are dropped silently."""
+    env = InboundEnv(dut, make_rng("unnamed"), mps=256)
+    await env.start()
+    rng = env.rng
+    unsupported = []
+    for code in MSG_UNSUPPORTED:
+        for route in (0b000, 0b011, 0b100):
+            data = bytes(rng.getrandbits(8) for _ in range(4)) if code in (0x50, 0x7E) else b""
+            tc = rng.randrange(8) if code == 0x7E else 0
+            unsupported.append(message(code, route, data=data, tc=tc, requester=rng.randrange(1 << 16),
+                                       dw2=rng.getrandbits(32), dw3=rng.getrandbits(32)))
+    for raw in unsupported:
+        assert classify(raw, 256) == ("drop", "unsupported", False)
+        env.send(env.random_tlp())
+        env.send(raw)
+    silent = [message(0x00, 0b011), message(0x7F, 0b000, data=b"\1\2\3\4", tc=3),
+              message(0x7F, 0b100)]
+    for raw in silent:
+        assert classify(raw, 256) == ("event", None, False)
+        env.send(raw)
+    await env.drain()
+    assert env.got["err"] == len(unsupported)
     await env.credits_back()
 
 
