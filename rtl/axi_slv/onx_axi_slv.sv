@@ -438,6 +438,8 @@ module onx_axi_slv
   );
 
   // requests to each port's tag tracker
+  // The tracker places a read's later requests relative to its first, so a configuration write
+  // waits for the last request of the read burst in progress.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_tag_req
     logic [1:0] ready;
     logic [$bits(tag_req_t)-1:0] source[2];
@@ -458,7 +460,7 @@ module onx_axi_slv
         .in_ready_o  (ready),
         .in_data_i   (source),
         .in_urgent_i (2'b00),
-        .in_last_i   (2'b11),
+        .in_last_i   ({1'b1, split[p].last}),
         .out_valid_o (tag_req_valid_o[p]),
         .out_ready_i (tag_req_ready_i[p]),
         .out_data_o  (tag_req_o[p]),

@@ -221,12 +221,23 @@ module onx_tag_alloc
     b_d.info.wdata = a_q.wdata;
   end
 
-  // later requests of a burst are placed relative to its first granule
+  // later requests of a burst are placed relative to its first granule, so nothing may come
+  // between the requests of one burst
+  logic burst_open_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       origin_q <= '0;
     end else if (a_move && a_q.first) begin
       origin_q <= {a_q.addr[OFFSET_W-1:5], 5'b00000};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_open_q <= 1'b0;
+    end else if (a_move) begin
+      burst_open_q <= !a_q.last;
     end
   end
 
@@ -413,6 +424,9 @@ module onx_tag_alloc
       ReadSize, clk_i, rst_ni,
       b_valid_q && (b_q.kind == REQ_MEM_READ) |-> (b_q.byte_count != '0) && (b_q.byte_count <= BYTE_COUNT_W'(4096)))
   `ONX_ASSERT(BeatSize, clk_i, rst_ni, a_valid_q |-> a_q.axi_size <= 3'd5)
+  `ONX_ASSERT(BurstWhole, clk_i, rst_ni,
+              a_valid_q |-> (a_q.first == !burst_open_q) &&
+              (!burst_open_q || a_q.kind == REQ_MEM_READ))
   `ONX_ASSERT(OutHasRoom, clk_i, rst_ni, out_push |-> out_ready)
   `ONX_ASSERT(OneOutSource, clk_i, rst_ni, !(issue && retry_send))
   `ONX_ASSERT(OutCountBound, clk_i, rst_ni, out_count <= 2'd2)

@@ -152,6 +152,9 @@ class TagModel:
     def on_request(self, req):
         env = self.env
         self.requests.append((env.cycle, req))
+        # the tracker takes the requests of one read burst back to back
+        assert not self.chunks or (req["kind"] == REQ_MEM_READ and not req["first"]), \
+            f"port {self.port}: request inside a read burst: {req}"
         if req["kind"] == REQ_CFG_WRITE:
             env.check_tag_request(self.port, "write", req)
             resp = SLVERR if self.contained() else OKAY

@@ -548,6 +548,35 @@ async def test_r_bursts_whole(dut):
 
 
 @cocotb.test()
+async def test_cfg_write_beside_read_split(dut):
+    """Configuration writes issued around reads that split into several requests reach the port
+    before the read's first request or after its last, never between two of them."""
+    env = await setup(dut)
+    rng = random.Random(SEED + 11)
+    p = 0
+    env.ports[p].mrrs = 0
+    env.apply_cfg()
+    await ClockCycles(dut.aclk, 4)
+    lo, _ = next(w for w in env.host.windows if w.port == p).span()
+    sec = env.ports[p].secondary_bus
+    tag = env.tags[p]
+    tag.accept_prob = 0.4
+    before = len(tag.requests)
+    for k in range(24):
+        read = env.read(lo + 0x1000 * k + 0x1e0 + 0x20 * rng.randrange(3), beats=rng.randint(5, 16),
+                        arid=1)
+        writes = [env.write(ecam(env, sec, 0, 0, 0x10 + 4 * (j & 3)) + rng.randrange(4),
+                            bytes([rng.randrange(256)]), size=0, awid=2) for j in range(3)]
+        await gather(read, *writes)
+    firsts = [req for _, req in tag.requests[before:] if req["kind"] == ref.REQ_MEM_READ and
+              req["first"]]
+    assert len(firsts) == 24 and sum(1 for _, req in tag.requests[before:]
+                                     if req["kind"] == ref.REQ_CFG_WRITE) == 72
+    tag.accept_prob = 0.9
+    await finish(env)
+
+
+@cocotb.test()
 async def test_cfg_write_no_enables(dut):
     """A configuration write with no byte enabled sends nothing and gets OKAY in id order."""
     env = await setup(dut, raw=True, b_pause=0.0)
