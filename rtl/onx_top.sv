@@ -431,6 +431,7 @@ module onx_top
   logic [NUM_PORTS-1:0] dma_flush;
   logic [NUM_PORTS-1:0] dma_strict;
   size_code_e [NUM_PORTS-1:0] dma_mps;
+  logic [NUM_PORTS-1:0] dma_ido_cpl;
   logic [NUM_PORTS-1:0][15:0] dma_root_port_id;
   logic [NUM_PORTS-1:0] port_wr_req_valid;
   logic [NUM_PORTS-1:0] port_wr_req_ready;
@@ -480,6 +481,7 @@ module onx_top
     assign dma_flush[port] = port_contained[port];
     assign dma_strict[port] = port_host_cfg[port].strict_write;
     assign dma_mps[port] = port_host_cfg[port].mps;
+    assign dma_ido_cpl[port] = port_host_cfg[port].ido_cpl;
     assign dma_root_port_id[port] = port_link_cfg[port].root_port_id;
 
     onx_port #(
@@ -728,6 +730,7 @@ module onx_top
       .ur_req_i(ur_req),
       .port_mps_i(dma_mps),
       .root_port_id_i(dma_root_port_id),
+      .port_ido_cpl_i(dma_ido_cpl),
       .port_flush_i(dma_flush),
       .ob_cpl_hdr_valid_o(ob_cpl_hdr_valid),
       .ob_cpl_hdr_ready_i(ob_cpl_hdr_ready),

@@ -26,6 +26,7 @@ module onx_cpl
     // configuration and containment
     input  size_code_e    [NUM_PORTS-1:0]             port_mps_i,
     input  logic          [NUM_PORTS-1:0][      15:0] root_port_id_i,
+    input  logic          [NUM_PORTS-1:0]             port_ido_cpl_i,
     input  logic          [NUM_PORTS-1:0]             port_flush_i,
     // outbound completion queues
     output logic          [NUM_PORTS-1:0]             ob_cpl_hdr_valid_o,
@@ -119,6 +120,7 @@ module onx_cpl
         .ur_req_i           (ur_req_i[p]),
         .mps_i              (port_mps_i[p]),
         .completer_id_i     (root_port_id_i[p]),
+        .ido_enable_i       (port_ido_cpl_i[p]),
         .flush_i            (port_flush_i[p]),
         .ob_cpl_hdr_valid_o (ob_cpl_hdr_valid_o[p]),
         .ob_cpl_hdr_ready_i (ob_cpl_hdr_ready_i[p]),

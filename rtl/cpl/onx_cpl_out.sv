@@ -17,6 +17,7 @@ module onx_cpl_out
     input  dma_cpl_cmd_t                    cmd_i,
     input  logic         [ HOST_DATA_W-1:0] rdata_i,
     input  logic         [            15:0] completer_id_i,
+    input  logic                            ido_enable_i,
     output logic         [DATA_COUNT_W-1:0] data_count_o,
     output logic         [ HDR_COUNT_W-1:0] hdr_count_o,
     output logic                            ob_cpl_hdr_valid_o,
@@ -79,7 +80,7 @@ module onx_cpl_out
     dw0.tag9 = cmd_i.hdr.tag[9];
     dw0.tc = cmd_i.hdr.tc;
     dw0.tag8 = cmd_i.hdr.tag[8];
-    dw0.ido = cmd_i.hdr.ido;
+    dw0.ido = cmd_i.hdr.ido && ido_enable_i;
     dw0.ro = cmd_i.hdr.ro;
     dw0.ns = cmd_i.hdr.ns;
     dw0.length = cmd_i.hdr.len_dw[9:0];

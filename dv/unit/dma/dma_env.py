@@ -66,6 +66,7 @@ class Port:
         self.flush = 0
         self.mps = 512
         self.completer_id = 0x0100 | (index << 3)
+        self.ido_cpl = 1
         self.hdr_ready_p = 1.0
         self.data_ready_p = 1.0
         self.stall = False
@@ -123,19 +124,20 @@ class Port:
         tag = self.new_tag()
         req = dict(kind=IB_READ, addr=addr, len_dw=len_dw, first_be=first_be, last_be=last_be,
                    requester_id=self.rng.getrandbits(16), tag=tag, tc=tc, ro=ro, ns=ns, ido=ido)
-        check = ReadCheck(req, self.env.mem, self.completer_id, self.mps, error_blocks)
+        check = ReadCheck(req, self.env.mem, self.completer_id, self.mps, error_blocks, self.ido_cpl)
         self.reads[tag] = check
         self.rd_reqs.append(req)
         for awaddr, awlen, _, _ in split_bursts(addr, len_dw):
             self.rd_expect.append((awaddr, awlen, ns, tag))
         return check
 
-    def ur(self, kind, addr, len_dw=1, first_be=0xF, last_be=0):
+    def ur(self, kind, addr, len_dw=1, first_be=0xF, last_be=0, ido=None):
         tag = self.new_tag()
         req = dict(kind=kind, addr=addr, len_dw=len_dw, first_be=first_be, last_be=last_be,
                    requester_id=self.rng.getrandbits(16), tag=tag, tc=self.rng.randrange(8),
-                   ro=self.rng.randrange(2), ns=self.rng.randrange(2), ido=self.rng.randrange(2))
-        self.urs[tag] = ur_expected(req, self.completer_id)
+                   ro=self.rng.randrange(2), ns=self.rng.randrange(2),
+                   ido=self.rng.randrange(2) if ido is None else ido)
+        self.urs[tag] = ur_expected(req, self.completer_id, self.ido_cpl)
         self.ur_reqs.append(req)
 
     # per-cycle drive
@@ -432,7 +434,7 @@ class Env:
         dut = self.dut
         vec = {name: 0 for name in ("wr_req_valid_i", "wr_req_i", "wr_data_valid_i", "wr_data_i", "wr_abort_i",
                                     "rd_req_valid_i", "rd_req_i", "ur_req_valid_i", "ur_req_i",
-                                    "port_strict_i", "port_flush_i", "port_mps_i", "root_port_id_i",
+                                    "port_strict_i", "port_flush_i", "port_mps_i", "root_port_id_i", "port_ido_cpl_i",
                                     "ob_cpl_hdr_ready_i", "ob_cpl_data_ready_i")}
         if not reset:
             for port in self.ports:
@@ -454,6 +456,7 @@ class Env:
                 vec["port_flush_i"] |= port.flush << p
                 vec["port_mps_i"] |= MPS_CODE[port.mps] << (3 * p)
                 vec["root_port_id_i"] |= port.completer_id << (16 * p)
+                vec["port_ido_cpl_i"] |= port.ido_cpl << p
                 vec["ob_cpl_hdr_ready_i"] |= port.hdr_ready << p
                 vec["ob_cpl_data_ready_i"] |= port.data_ready << p
             vec.update(self.slave.outputs())

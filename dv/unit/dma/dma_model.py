@@ -1,6 +1,6 @@
 """Reference rules for the inbound DMA path: AXI burst split, byte strobes and completion checks."""
 
-from cocotbext.pcie.core.tlp import Tlp, TlpType, CplStatus
+from cocotbext.pcie.core.tlp import Tlp, TlpAttr, TlpType, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
 
@@ -88,8 +88,9 @@ def request_tlp(req):
 class ReadCheck:
     """Tracks one read request and checks each completion the block returns for it."""
 
-    def __init__(self, req, memory, completer_id, mps, error_blocks=()):
+    def __init__(self, req, memory, completer_id, mps, error_blocks=(), ido_cpl=1):
         self.req = req
+        self.ido_cpl = ido_cpl
         self.tlp = request_tlp(req)
         self.completer_id = completer_id
         self.mps = mps
@@ -104,6 +105,8 @@ class ReadCheck:
 
     def expected(self, status, has_data):
         exp = Tlp.create_completion_for_tlp(self.tlp, PcieId.from_int(self.completer_id), has_data, status)
+        if not self.ido_cpl:
+            exp.attr &= ~TlpAttr.IDO
         return exp
 
     def check_common(self, cpl, exp):
@@ -155,8 +158,9 @@ class ReadCheck:
             self.done = True
 
 
-def ur_expected(req, completer_id):
-    """Completion for an IB_UR or IB_FLUSH request."""
+def ur_expected(req, completer_id, ido_cpl=1):
+    """Completion for an IB_UR or IB_FLUSH request. IDO is kept only while IDO Completion Enable is
+    set."""
     tlp = request_tlp(req)
     if req["kind"] == IB_UR:
         exp = Tlp.create_ur_completion_for_tlp(tlp, PcieId.from_int(completer_id))
@@ -167,6 +171,8 @@ def ur_expected(req, completer_id):
         exp.length = 1
         exp.byte_count = 1
         exp.lower_address = req["addr"] & 0x7C
+    if not ido_cpl:
+        exp.attr &= ~TlpAttr.IDO
     return exp
 
 

@@ -283,3 +283,28 @@ async def test_ur_flush_and_read_errors(dut):
     await env.drain()
     assert sum(1 for c in cas if c.error_blocks & set(range(c.req["addr"] // 256,
                                                              (c.req["addr"] + 4 * c.req["len_dw"] - 1) // 256 + 1)))
+
+
+@cocotb.test()
+async def test_ido_cpl_enable(dut):
+    """Completions carry IDO only while IDO Completion Enable is set: read, UR and zero-length-read
+    completions of requests with IDO set, with the enable clear on one port and set on the other, then
+    the other way round."""
+    rng = random.Random(SEED + 9)
+    env = await setup(dut, SEED + 9)
+    for enables in ((0, 1), (1, 0)):
+        for port, enable in zip(env.ports, enables):
+            port.ido_cpl = enable
+        for port in env.ports:
+            for k in range(12):
+                choice = k % 3
+                if choice == 0:
+                    len_dw = rng.randint(1, 300)
+                    port.read(READ_REGION + 4096 * rng.randrange(64) + 4 * rng.randrange(1025 - len_dw),
+                              len_dw, ido=1, ro=rng.randrange(2), ns=rng.randrange(2))
+                elif choice == 1:
+                    port.ur(IB_UR, READ_REGION + 4 * rng.randrange(1000), rng.randint(1, 64), 0xF, 0xF,
+                            ido=1)
+                else:
+                    port.ur(IB_FLUSH, READ_REGION + 4 * rng.randrange(1000), 1, 0, 0, ido=1)
+        await env.drain()
