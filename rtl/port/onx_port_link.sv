@@ -181,7 +181,20 @@ module onx_port_link
   fc_dllp_t rx_fc_dllp;
   logic ev_rx_error_unused;
 
-  assign dll_flush = contain_i || !phy_link_up_i;
+  // The data link layer restarts only with the physical link, because the partner keeps its
+  // sequence numbers and credits until the link goes down. A containment or link reset that ends
+  // with the link still up keeps the link disabled and the layer flushed until the PHY drops it.
+  logic down_wait_q;
+
+  always_ff @(posedge link_clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      down_wait_q <= 1'b1;
+    end else begin
+      down_wait_q <= (down_wait_q || contain_i) && phy_link_up_i;
+    end
+  end
+
+  assign dll_flush = contain_i || down_wait_q || !phy_link_up_i;
   assign dl_state_o = dl_state;
 
   onx_dll_tx #(
@@ -642,7 +655,8 @@ module onx_port_link
   end
 
   assign phy_retrain_o = dll_retrain || retrain_req_q;
-  assign phy_link_disable_o = contain_i || !link_cfg_i.link_enable || link_cfg_i.link_disable;
+  assign phy_link_disable_o = contain_i || down_wait_q || !link_cfg_i.link_enable ||
+                              link_cfg_i.link_disable;
 
   // inputs without a use
   logic unused_inputs;
@@ -651,5 +665,9 @@ module onx_port_link
 
   `ONX_ASSERT(disabled_while_contained_a, link_clk_i, link_rst_ni, contain_i |-> phy_link_disable_o)
   `ONX_ASSERT(discard_while_down_a, link_clk_i, link_rst_ni, dl_state != DL_ACTIVE |-> discard)
+  `ONX_ASSERT(disabled_until_down_a, link_clk_i, link_rst_ni,
+              down_wait_q |-> phy_link_disable_o && dll_flush)
+  `ONX_ASSERT(released_only_down_a, link_clk_i, link_rst_ni,
+              $fell(down_wait_q) |-> !$past(phy_link_up_i))
 
 endmodule
