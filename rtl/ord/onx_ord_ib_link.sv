@@ -31,7 +31,9 @@ module onx_ord_ib_link
     // credit returns to onx_fc
     output logic                 ret_p_hdr_o,
     output logic [FC_DATA_W-1:0] ret_p_data_o,
-    output logic                 ret_np_hdr_o
+    output logic                 ret_np_hdr_o,
+    // every posted and non-posted tlp enqueued so far has left the queue
+    output logic                 drained_o
 );
 
   localparam int unsigned INDEX_W = $clog2(P_HDRS);
@@ -41,7 +43,7 @@ module onx_ord_ib_link
   end
 
   logic [CNT_W-1:0] p_enq_q, np_enq_q, cpl_enq_q;
-  logic [CNT_W-1:0] popped_q, retired_q;
+  logic [CNT_W-1:0] popped_q, retired_q, np_popped_q;
   logic [CNT_W-1:0] np_pub_q, cpl_pub_q;
   logic [CNT_W-1:0] np_clear_q, cpl_clear_q;
   logic [P_HDRS-1:0][CNT_W-1:0] ring_np_q, ring_cpl_q;
@@ -83,6 +85,7 @@ module onx_ord_ib_link
   // an entry enqueued now is clear when no posted tlp is waiting for retirement
   assign pending_none = retired_q == p_enq_q;
   assign clear_o = pending_none;
+  assign drained_o = pending_none && (np_popped_q == np_enq_q);
   assign p_count_o = p_enq_q;
 
   // host events, one record a cycle
@@ -95,18 +98,21 @@ module onx_ord_ib_link
     if (!rst_ni) begin
       popped_q     <= '0;
       retired_q    <= '0;
+      np_popped_q  <= '0;
       ret_p_hdr_o  <= 1'b0;
       ret_p_data_o <= '0;
       ret_np_hdr_o <= 1'b0;
     end else if (restart_i) begin
       popped_q     <= '0;
       retired_q    <= '0;
+      np_popped_q  <= '0;
       ret_p_hdr_o  <= 1'b0;
       ret_p_data_o <= '0;
       ret_np_hdr_o <= 1'b0;
     end else begin
       popped_q     <= popped_q + CNT_W'(p_pop);
       retired_q    <= retired_q + CNT_W'(p_retire);
+      np_popped_q  <= np_popped_q + CNT_W'(np_pop);
       // header credits come back at retirement, data credits once the payload is read
       ret_p_hdr_o  <= p_retire;
       ret_p_data_o <= p_pop ? ring_credits_q[popped_q[INDEX_W-1:0]] : '0;
@@ -175,6 +181,7 @@ module onx_ord_ib_link
               p_commit_i |-> ((p_enq_q - retired_q) < CNT_W'(P_HDRS)))
   `ONX_ASSERT(RetireAfterPop, clk_i, rst_ni, p_retire |-> ((popped_q != retired_q) || p_pop))
   `ONX_ASSERT(PopEnqueued, clk_i, rst_ni, p_pop |-> (popped_q != p_enq_q))
+  `ONX_ASSERT(NpPopEnqueued, clk_i, rst_ni, np_pop |-> (np_popped_q != np_enq_q))
   `ONX_ASSERT(ClearNotAhead, clk_i, rst_ni, !np_gap[CNT_W-1] && !cpl_gap[CNT_W-1])
   `ONX_ASSERT(StepWithinGap, clk_i, rst_ni,
               (CNT_W'(np_step_q) <= np_gap) && (CNT_W'(cpl_step_q) <= cpl_gap))

@@ -41,10 +41,14 @@ module onx_ord_ib_queue
     output logic                         ret_p_hdr_o,
     output logic       [  FC_DATA_W-1:0] ret_p_data_o,
     output logic                         ret_np_hdr_o,
+    input  logic                         l_contain_i,
+    input  logic                         l_dl_up_i,
     // host side
     input  logic                         aclk_i,
     input  logic                         aresetn_i,
     output logic                         h_restart_o,
+    input  logic                         h_contain_i,
+    output logic                         h_discard_o,
     output logic                         ib_p_valid_o,
     input  logic                         ib_p_ready_i,
     output tlp_hdr_t                     ib_p_hdr_o,
@@ -83,6 +87,7 @@ module onx_ord_ib_queue
 
   // link-side bookkeeping
   logic clear_at_enq;
+  logic l_drained;
   logic [CNT_W-1:0] p_count;
   logic [FC_DATA_W-1:0] p_credits;
   tlp_dw0_t p_dw0;
@@ -122,7 +127,8 @@ module onx_ord_ib_queue
       .clear_cpl_o     (clear_cpl),
       .ret_p_hdr_o     (ret_p_hdr_o),
       .ret_p_data_o    (ret_p_data_o),
-      .ret_np_hdr_o    (ret_np_hdr_o)
+      .ret_np_hdr_o    (ret_np_hdr_o),
+      .drained_o       (l_drained)
   );
 
   // posted payload ram; space is guaranteed by the posted data and header credits
@@ -375,8 +381,24 @@ module onx_ord_ib_queue
       .idle_o          (h_host_idle)
   );
 
+  // discard of what was taken before a containment
+  logic h_discard_idle;
+
+  onx_ord_ib_discard u_discard (
+      .aclk_i     (aclk_i),
+      .aresetn_i  (aresetn_i),
+      .h_contain_i(h_contain_i),
+      .h_discard_o(h_discard_o),
+      .h_idle_o   (h_discard_idle),
+      .link_clk_i (link_clk_i),
+      .link_rst_ni(link_rst_ni),
+      .l_contain_i(l_contain_i),
+      .l_dl_up_i  (l_dl_up_i),
+      .l_drained_i(l_drained)
+  );
+
   // host side idle for the clock gate
-  assign h_idle_o = !h_p_hdr_valid && !h_np_valid && !h_clear_valid && h_host_idle;
+  assign h_idle_o = !h_p_hdr_valid && !h_np_valid && !h_clear_valid && h_host_idle && h_discard_idle;
 
   // assertions
   `ONX_ASSERT(CplWordRoom, link_clk_i, link_rst_ni,

@@ -9,5 +9,6 @@ onx_ord_rx_decode.sv
 onx_ord_rx_filter.sv
 onx_ord_ib_link.sv
 onx_ord_ib_host.sv
+onx_ord_ib_discard.sv
 onx_ord_ib_queue.sv
 onx_ord_cpl_deliver.sv

@@ -317,6 +317,7 @@ module onx_port
 
   // inbound queue from the link half to the host half
   logic ib_restart_host;
+  logic ib_discard_host;
   logic ib_p_valid;
   logic ib_p_ready;
   tlp_hdr_t ib_p_hdr;
@@ -409,6 +410,7 @@ module onx_port
       .l_cpl_data_ready_i(cpl_data_ready),
       .l_cpl_data_o(cpl_data),
       .h_restart_i(ib_restart_host),
+      .ib_discard_i(ib_discard_host),
       .ib_p_valid_i(ib_p_valid),
       .ib_p_ready_o(ib_p_ready),
       .ib_p_hdr_i(ib_p_hdr),
@@ -511,6 +513,8 @@ module onx_port
       .l_cpl_data_ready_o(cpl_data_ready),
       .l_cpl_data_i(cpl_data),
       .h_restart_o(ib_restart_host),
+      .h_contain_i(contained_o),
+      .h_discard_o(ib_discard_host),
       .ib_p_valid_o(ib_p_valid),
       .ib_p_ready_i(ib_p_ready),
       .ib_p_hdr_o(ib_p_hdr),

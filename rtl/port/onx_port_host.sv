@@ -85,6 +85,7 @@ module onx_port_host
 
     // inbound queue, host side
     input logic h_restart_i,
+    input logic ib_discard_i,
     input logic ib_p_valid_i,
     output logic ib_p_ready_o,
     input tlp_hdr_t ib_p_hdr_i,
@@ -328,7 +329,7 @@ module onx_port_host
       .msi_enable_i(host_cfg_i.msi_enable),
       .msi_base_i(host_cfg_i.msi_base),
       .msi_limit_i(host_cfg_i.msi_limit),
-      .contain_i(contained_i),
+      .contain_i(contained_i || ib_discard_i),
       .h_restart_i(h_restart_i),
       .ib_p_valid_i(ib_p_valid_i),
       .ib_p_ready_o(ib_p_ready_o),

@@ -53,6 +53,8 @@ module onx_port_link
 
     // inbound queue, host side
     output logic h_restart_o,
+    input logic h_contain_i,
+    output logic h_discard_o,
     output logic ib_p_valid_o,
     input logic ib_p_ready_i,
     output tlp_hdr_t ib_p_hdr_o,
@@ -566,9 +568,13 @@ module onx_port_link
       .ret_p_hdr_o(ret_p_hdr),
       .ret_p_data_o(ret_p_data),
       .ret_np_hdr_o(ret_np_hdr),
+      .l_contain_i(contain_i),
+      .l_dl_up_i(dl_state != DL_INACTIVE),
       .aclk_i(aclk_port_i),
       .aresetn_i(aresetn_i),
       .h_restart_o(h_restart_o),
+      .h_contain_i(h_contain_i),
+      .h_discard_o(h_discard_o),
       .ib_p_valid_o(ib_p_valid_o),
       .ib_p_ready_i(ib_p_ready_i),
       .ib_p_hdr_o(ib_p_hdr_o),

@@ -171,7 +171,7 @@ class InboundEnv:
         d = self.dut
         d.aresetn.value = 0
         d.link_rst_n.value = 0
-        for name in ("contain", "dl_rx_valid", "dl_rx_drop", "fc_dllp_valid", "ib_p_ready",
+        for name in ("contain", "h_contain", "dl_rx_valid", "dl_rx_drop", "fc_dllp_valid", "ib_p_ready",
                      "ib_p_retire", "ib_np_ready", "ib_cpl_ready"):
             getattr(d, name).value = 0
         d.fc_tx_ready.value = 1
@@ -993,3 +993,53 @@ async def test_reset_link_cuts_posted(dut):
         env.send(env.mwr(dws=env.rng.randint(1, 128)))
     await env.drain()
     assert env.got["posted"] == 4
+
+
+@cocotb.test()
+async def test_discard_until_link_restart(dut):
+    """Posted writes taken before a short containment are still discarded after its release: the
+    discard lasts until the data link has gone down, come up again and the queue has let go of
+    every TLP taken before, and ends before flow control lets new TLPs in."""
+    env = InboundEnv(dut, make_rng("ib_discard"), mps=256)
+    await env.start()
+    for _ in range(20):
+        await RisingEdge(dut.aclk)
+    assert not int(dut.h_discard.value), "discard without a containment"
+
+    env.p_hold = True
+    for _ in range(4):
+        env.send(env.mwr(dws=16, addr64=False))
+    while env.link_queue:
+        await RisingEdge(dut.link_clk)
+    for _ in range(100):
+        await RisingEdge(dut.link_clk)
+
+    # a containment released after three host cycles, with the link going down behind it
+    dut.h_contain.value = 1
+    dut.contain.value = 1
+    for _ in range(3):
+        await RisingEdge(dut.aclk)
+    dut.h_contain.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.link_clk)
+    dut.contain.value = 0
+    dut.dl_state.value = DL_INACTIVE
+    for _ in range(200):
+        await RisingEdge(dut.aclk)
+        assert int(dut.h_discard.value), "discard ended while the link was down"
+    dut.dl_state.value = DL_INIT
+    for _ in range(200):
+        await RisingEdge(dut.aclk)
+        assert int(dut.h_discard.value), "discard ended while writes taken before were still queued"
+
+    env.p_hold = False
+    await env.drain_posted()
+    for _ in range(20):
+        await RisingEdge(dut.aclk)
+    assert not int(dut.h_discard.value), "discard still on with the queue empty and the link up"
+    await env.bring_up()
+    assert not int(dut.h_discard.value)
+    for _ in range(4):
+        env.send(env.mwr(dws=16, addr64=False))
+    await env.drain()
+    assert env.got["posted"] == 8
