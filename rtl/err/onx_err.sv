@@ -54,7 +54,8 @@ module onx_err
     input logic                     replay_rollover_i,
     input logic                     msg_valid_i,
     input tlp_hdr_t                 msg_hdr_i,
-    input logic                     retrain_ack_i
+    input logic                     retrain_ack_i,
+    input logic                     turn_off_sent_i
 );
 
   // containment seen from the link side, including a host reset
@@ -105,6 +106,7 @@ module onx_err
       .msg_valid_i       (msg_valid_i),
       .msg_hdr_i         (msg_hdr_i),
       .retrain_ack_i     (retrain_ack_i),
+      .turn_off_sent_i   (turn_off_sent_i),
       .rec_valid_o       (link_rec_valid),
       .rec_ready_i       (link_rec_ready),
       .rec_o             (link_rec),

@@ -30,6 +30,7 @@ module onx_err_link
     input logic     msg_valid_i,
     input tlp_hdr_t msg_hdr_i,
     input logic     retrain_ack_i,
+    input logic     turn_off_sent_i,
 
     // record crossing
     output logic        rec_valid_o,
@@ -65,6 +66,7 @@ module onx_err_link
   // is not, because the disable clears up_q before the phy drops the link.
   logic up_q;
   logic link_down;
+  logic surprise_down;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,6 +77,22 @@ module onx_err_link
   end
 
   assign link_down = up_q && !phy_link_up_i && !contain_i;
+
+  // The first data link down after a PME_Turn_Off is the power-down that the message announced. It
+  // still contains the port but logs no error.
+  logic turn_off_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_off_q <= 1'b0;
+    end else if (turn_off_sent_i) begin
+      turn_off_q <= 1'b1;
+    end else if (!dl_active_i) begin
+      turn_off_q <= 1'b0;
+    end
+  end
+
+  assign surprise_down = link_down && !turn_off_q;
 
   // received messages
   msg_dw1_t msg_dw1;
@@ -102,7 +120,7 @@ module onx_err_link
     cause_event[CAUSE_FATAL] = (filter_err_valid_i && err_fatal_i[filter_err_i.code]) ||
         (fc_err_valid_i && err_fatal_i[fc_err_i.code]) ||
         (dll_protocol_i && err_fatal_i[ERR_DLL_PROTOCOL]) ||
-        (link_down && err_fatal_i[ERR_SURPRISE_DOWN]);
+        (surprise_down && err_fatal_i[ERR_SURPRISE_DOWN]);
     cause_event[CAUSE_LINK_DOWN] = link_down;
     cause_event[CAUSE_STALL] = stall_i;
     cause_event[CAUSE_MSG_NONFATAL] = msg_nonfatal;
@@ -195,7 +213,7 @@ module onx_err_link
       down_pending_q <= 1'b0;
     end else begin
       dll_pending_q  <= (dll_pending_q && !source_pop[SOURCE_DLL]) || dll_protocol_i;
-      down_pending_q <= (down_pending_q && !source_pop[SOURCE_DOWN]) || link_down;
+      down_pending_q <= (down_pending_q && !source_pop[SOURCE_DOWN]) || surprise_down;
     end
   end
 

@@ -61,6 +61,7 @@ module onx_pm
     output logic                 nak_req_o,
     output logic                 turn_off_req_o,
     output logic                 turn_off_mark_o,
+    output logic                 turn_off_sent_o,
     input  logic                 msg_start_i,
     input  msg_code_e            msg_code_i,
     input  logic                 msg_done_i,
@@ -231,6 +232,7 @@ module onx_pm
       .nak_req_o         (nak_req_o),
       .turn_off_req_o    (turn_off_req_o),
       .turn_off_mark_o   (turn_off_mark_o),
+      .turn_off_sent_o   (turn_off_sent_o),
       .msg_start_i       (msg_start_i),
       .msg_code_i        (msg_code_i),
       .msg_done_i        (msg_done_i),
@@ -521,6 +523,8 @@ module onx_pm
                             to_limit_update_unused,
                             unused_dllp, rx_p_hdr_i[3:2], rx_dw0, rx_dw1};
 
+  // onx_err takes the message on the gated clock
+  `ONX_ASSERT(pm_turn_off_sent_clocked, link_clk_i, link_rst_ni, turn_off_sent_o |-> gate_open)
   `ONX_ASSERT(pm_turn_off_kept, aclk_i, aresetn_i,
               pme_turn_off_i |=> turn_off_pending_q || turn_off_busy)
   `ONX_ASSERT_KNOWN(pm_host_known, aclk_i, aresetn_i, {host_gate_o, link_pm_event_o})

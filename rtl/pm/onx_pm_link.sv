@@ -50,6 +50,7 @@ module onx_pm_link
     output logic             nak_req_o,
     output logic             turn_off_req_o,
     output logic             turn_off_mark_o,
+    output logic             turn_off_sent_o,
     input  logic             msg_start_i,
     input  msg_code_e        msg_code_i,
     input  logic             msg_done_i,
@@ -355,6 +356,9 @@ module onx_pm_link
 
   assign nak_done = msg_done_i && msg_code_q == MSG_PM_ACTIVE_NAK;
   assign turn_off_done = msg_done_i && msg_code_q == MSG_PME_TURN_OFF;
+
+  // a message done while the link is not up was dropped, not sent
+  assign turn_off_sent_o = turn_off_done && link_ok;
 
   // messages: PM_Active_State_Nak for a rejected request, PME_Turn_Off for software, and the
   // PME_TO_Ack that answers a PME_Turn_Off sent on this link. A turn-off request is marked for

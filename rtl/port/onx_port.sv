@@ -280,6 +280,7 @@ module onx_port
   logic pm_nak_req;
   logic pm_turn_off_req;
   logic pm_turn_off_mark;
+  logic pm_turn_off_sent;
   logic pm_msg_start;
   msg_code_e pm_msg_code;
   logic pm_msg_done;
@@ -642,7 +643,8 @@ module onx_port
       .replay_rollover_i(ev_replay_rollover),
       .msg_valid_i(msg_valid),
       .msg_hdr_i(msg_hdr),
-      .retrain_ack_i(phy_retrain_ack_i)
+      .retrain_ack_i(phy_retrain_ack_i),
+      .turn_off_sent_i(pm_turn_off_sent)
   );
 
   // link power management. A link reset opens the port clock at once, so the host side of every
@@ -702,6 +704,7 @@ module onx_port
       .nak_req_o(pm_nak_req),
       .turn_off_req_o(pm_turn_off_req),
       .turn_off_mark_o(pm_turn_off_mark),
+      .turn_off_sent_o(pm_turn_off_sent),
       .msg_start_i(pm_msg_start),
       .msg_code_i(pm_msg_code),
       .msg_done_i(pm_msg_done),

@@ -133,7 +133,8 @@ class ErrEnv:
     def idle_link(self):
         d = self.dut
         for name in ("filter_err_valid", "fc_err_valid", "dll_protocol", "stall", "bad_tlp",
-                     "bad_dllp", "replay_timeout", "replay_rollover", "msg_valid", "retrain_ack"):
+                     "bad_dllp", "replay_timeout", "replay_rollover", "msg_valid", "retrain_ack",
+                     "turn_off_sent"):
             getattr(d, name).value = 0
         for name in ("filter_err_code", "filter_err_hdr", "fc_err_code", "fc_err_hdr", "msg_hdr"):
             getattr(d, name).value = 0
@@ -489,6 +490,40 @@ async def test_each_trigger(dut):
     await env.host_cycles(3)
     assert int(d.contain_status.value) == 1 << HOST_RESET
     await env.release()
+
+
+@cocotb.test()
+async def test_link_down_after_turn_off(dut):
+    """The first data link down after a PME_Turn_Off was sent through the port is the power-down
+    it announced: the port is contained for the link down but no error is logged. The next link
+    down of a link that came up again is a surprise down once more."""
+    env = ErrEnv(dut)
+    await env.start()
+    d = dut
+    d.dl_active.value = 1
+    d.phy_link_up.value = 1
+    await env.link_cycles(4)
+
+    # PME_Turn_Off, PME_TO_Ack and L2/L3 Ready take their time before PERST# drops the link
+    env.link_queue.append({"turn_off_sent": 1})
+    await env.link_cycles(200)
+    d.phy_link_up.value = 0
+    await env.link_cycles(1)
+    d.dl_active.value = 0
+    await expect_trigger(env, LINK_DOWN)
+    await env.drain()
+    assert SURPRISE_DOWN not in [code for code, _ in env.records], "power-down logged as a surprise down"
+    assert SURPRISE_DOWN not in env.observed.status
+
+    # the link comes up again and drops without a PME_Turn_Off
+    d.phy_link_up.value = 1
+    d.dl_active.value = 1
+    await env.release()
+    await env.link_cycles(20)
+    d.phy_link_up.value = 0
+    await expect_trigger(env, LINK_DOWN, also=1 << FATAL)
+    await env.drain()
+    assert (SURPRISE_DOWN, 0) in env.records, "surprise down not logged"
 
 
 @cocotb.test()

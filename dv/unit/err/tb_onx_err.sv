@@ -65,7 +65,8 @@ module tb_onx_err
     input  logic         replay_rollover,
     input  logic         msg_valid,
     input  logic [127:0] msg_hdr,
-    input  logic         retrain_ack
+    input  logic         retrain_ack,
+    input  logic         turn_off_sent
 );
 
   // clocks stay low until the testbench sets clocks_on, so that no edge is seen on random initial
@@ -128,7 +129,8 @@ module tb_onx_err
       .replay_rollover_i    (replay_rollover),
       .msg_valid_i          (msg_valid),
       .msg_hdr_i            (msg_hdr),
-      .retrain_ack_i        (retrain_ack)
+      .retrain_ack_i        (retrain_ack),
+      .turn_off_sent_i      (turn_off_sent)
   );
 
   assign ev_err_valid = event_out.err_valid;

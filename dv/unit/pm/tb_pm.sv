@@ -116,6 +116,7 @@ module tb_pm
   logic nak_req;
   logic turn_off_req;
   logic turn_off_mark;
+  logic turn_off_sent_unused;
   logic msg_start;
   msg_code_e msg_code;
   logic msg_done;
@@ -193,6 +194,7 @@ module tb_pm
       .nak_req_o            (nak_req),
       .turn_off_req_o       (turn_off_req),
       .turn_off_mark_o      (turn_off_mark),
+      .turn_off_sent_o      (turn_off_sent_unused),
       .msg_start_i          (msg_start),
       .msg_code_i           (msg_code),
       .msg_done_i           (msg_done),
