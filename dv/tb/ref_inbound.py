@@ -115,6 +115,7 @@ class Settings:
             values[f"mps{port}"] = cfg.mps_bytes
             values[f"bme{port}"] = cfg.bus_master_enable
             values[f"strict{port}"] = bool(model.apb.port_field(port, 0x000, 3, 1))
+            values[f"idoc{port}"] = cfg.ido_completion
         self.record(now_ns() if time is None else time, **values)
 
     def at(self, time):
@@ -743,8 +744,9 @@ class InboundChecker:
                 problems.append(f"completer {cpl.completer_id} (expected {completer})")
             if cpl.tc != tlp.tc:
                 problems.append(f"TC {int(cpl.tc)} (expected {int(tlp.tc)})")
-            if int(cpl.attr) != int(tlp.attr):
-                problems.append(f"attributes {int(cpl.attr)} (expected {int(tlp.attr)})")
+            attr = rm.completion_attr(tlp.attr, self.settings.at(entry.t_last).get(f"idoc{port}", False))
+            if int(cpl.attr) != attr:
+                problems.append(f"attributes {int(cpl.attr)} (expected {attr})")
             if cpl.ep or cpl.bcm or cpl.td:
                 problems.append("EP, BCM or TD set")
             if problems:

@@ -1333,6 +1333,25 @@ def inbound_action(tlp, msi_range=None, bus_master=True):
     return "ur"
 
 
+# received messages with an action of their own, by message code
+MESSAGE_ACTIONS = {0x18: "pm_pme", 0x1b: "pme_to_ack", 0x30: "error", 0x31: "error", 0x33: "error", 0x10: "ltr",
+                   0x7f: "drop", 0x00: "drop"}
+MESSAGE_ACTIONS.update({code: "intx" for code in range(0x20, 0x28)})
+
+
+def message_action(code):
+    """Handling of a received message: 'intx', 'pm_pme', 'pme_to_ack', 'error', 'ltr', 'drop' (vendor
+    type 1 and unlock, dropped silently) or 'unsupported' (dropped and logged as an unsupported request)."""
+    return MESSAGE_ACTIONS.get(code, "unsupported")
+
+
+def completion_attr(request_attr, ido_completion):
+    """Attributes of a completion to an inbound request. IDO is kept only while IDO Completion Enable is
+    set in Device Control 2."""
+    attr = int(request_attr)
+    return attr if ido_completion else attr & ~int(TlpAttr.IDO)
+
+
 def completion_split_ok(request_address, request_bytes, cpls, mps):
     """Completions for one inbound read: at most MPS each, every one but the last ends on a 64-byte
     boundary, byte counts and lower addresses consistent, data in address order."""

@@ -506,6 +506,7 @@ class Scoreboard:
         self.trackers = {port: rm.TagTracker(self.params, ordered=self.tag_order) for port in range(self.params.num_ports)}
         self.contained_at = {}
         self.msi_history = [(0.0, self.model.apb.msi_range)]
+        self.ido_history = [(0.0, self._ido_completion())]
         self.open_read = None
         for _, _, _, source, event in self._events():
             if source == "axi":
@@ -526,7 +527,8 @@ class Scoreboard:
                 self._error(f"port {port} tags: {message}")
         mem = getattr(self.env, "mem", None) if self.env is not None else None
         if mem is not None and getattr(mem, "log_entries", None):
-            for message in InboundChecker(self.model, self.link, mem.log_entries, self.msi_history).check():
+            for message in InboundChecker(self.model, self.link, mem.log_entries, self.msi_history,
+                                          self.ido_history).check():
                 self._error(f"inbound: {message}")
         return self.errors
 
@@ -659,7 +661,12 @@ class Scoreboard:
                 self.aw_waiting.popleft()
                 request.w_done = max(event.time, request.accepted)
                 request.expected = self.model.write_request(request.burst, request.w_beats)
+                if request.expected.target.kind == "ecam_root":
+                    self.ido_history.append((request.w_done, self._ido_completion()))
                 self._setup_request(request)
+
+    def _ido_completion(self):
+        return tuple(cfg.ido_completion for cfg in self.model.cfg)
 
     def _setup_request(self, request):
         expected = request.expected
@@ -1031,13 +1038,25 @@ class InboundChecker:
     """Checks endpoint-initiated memory traffic: the m_axi bursts each received TLP must become (from
     env.mem's log), the completions returned for reads, and the read-after-write rule."""
 
-    def __init__(self, model, link, mem_log, msi_history=None):
+    def __init__(self, model, link, mem_log, msi_history=None, ido_history=None):
         self.model = model
         self.params = model.params
         self.link = link
         self.mem_log = mem_log
         self.msi_history = msi_history
+        self.ido_history = ido_history
         self.errors = []
+
+    def ido_completion_at(self, port, time):
+        """IDO Completion Enable of the port when a request arrived."""
+        if not self.ido_history:
+            return self.model.cfg[port].ido_completion
+        current = self.ido_history[0][1]
+        for when, value in self.ido_history:
+            if when > time:
+                break
+            current = value
+        return current[port]
 
     def msi_range_at(self, time):
         """The MSI range programmed when a TLP arrived."""
@@ -1190,8 +1209,9 @@ class InboundChecker:
             total += len(cpl.tlp.data) - (cpl.tlp.lower_address & 3)
             if cpl.tlp.byte_count <= len(cpl.tlp.data) - (cpl.tlp.lower_address & 3):
                 break
+        attr = rm.completion_attr(tlp.attr, self.ido_completion_at(port, entry.t_last))
         for cpl in chosen:
-            if cpl.completer_id != completer or cpl.tc != tlp.tc or int(cpl.attr) != int(tlp.attr):
+            if cpl.completer_id != completer or cpl.tc != tlp.tc or int(cpl.attr) != attr:
                 self._error(f"port {port} completion for tag {tlp.tag:#x}: completer {cpl.completer_id} tc {cpl.tc} "
                             f"attr {int(cpl.attr)}")
         mps = self.model.cfg[port].mps_bytes
