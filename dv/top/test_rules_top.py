@@ -16,7 +16,8 @@ CASES = {
     "tb_inbound_rules": ["test_unnamed_messages_logged", "test_completion_ido_follows_enable"],
 }
 
-# cases that need four ports
+# cases that need four ports, on a seed whose reset meets a posted header in flight
+FOUR_PORTS_SEED = 4
 FOUR_PORTS = {
     "tb_outbound_rules": ["test_link_reset_in_write_traffic"],
 }
@@ -32,4 +33,4 @@ def test_rules(module, name):
 
 @pytest.mark.parametrize("module, name", list(case_params(FOUR_PORTS, XFAIL)))
 def test_rules_four_ports(module, name):
-    run(module, build="ports4_mps256", tests=[name])
+    run(module, build="ports4_mps256", tests=[name], seed=FOUR_PORTS_SEED)
