@@ -116,8 +116,10 @@ async def test_window_base_low_bits_ignored(dut):
             what = f"SIZE {size}, AXI base {axi_base:#x}, PCIe base {pcie_base:#x}, access at {axi_aligned + offset:#x}"
             written = await harness.write(axi_aligned + offset, payload)
             assert written.resp == OKAY, f"{what}: write answered {written.resp}"
-            assert bytes(region[offset:offset + 64]) == payload, f"{what}: write did not reach PCIe {pcie_aligned + offset:#x}"
+
+            # a read accepted after the write's B leaves behind the write, so the endpoint holds it by then
             result = await harness.read(axi_aligned + offset, 64)
+            assert bytes(region[offset:offset + 64]) == payload, f"{what}: write did not reach PCIe {pcie_aligned + offset:#x}"
             assert result.resp == OKAY and bytes(result.data) == payload, \
                 f"{what}: read answered {result.resp} with {bytes(result.data[:8]).hex()}"
         await harness.sync()
