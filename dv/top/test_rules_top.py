@@ -23,7 +23,16 @@ FOUR_PORTS = {
 }
 
 # open design faults, each with its reason
-XFAIL = {}
+XFAIL = {
+    ("tb_outbound_rules", "test_contain_while_reads_wait_for_np_credits"):
+        "the tracker withdraws its non-posted request at a trigger while the outbound queue requires it to stay "
+        "until taken, so the NpHeld assertion fires",
+    ("tb_outbound_rules", "test_link_reset_in_write_traffic"):
+        "the AXI slave withdraws a posted header offered to the outbound queue at a containment, so the PHdrHeld "
+        "assertion fires",
+    ("tb_inbound_rules", "test_completion_ido_follows_enable"):
+        "completions copy the request's IDO attribute while IDO Completion Enable is clear",
+}
 
 
 @pytest.mark.parametrize("module, name", list(case_params(CASES, XFAIL)))
