@@ -30,8 +30,6 @@ XFAIL = {
     ("tb_outbound_rules", "test_link_reset_in_write_traffic"):
         "the AXI slave withdraws a posted header offered to the outbound queue at a containment, so the PHdrHeld "
         "assertion fires",
-    ("tb_inbound_rules", "test_completion_ido_follows_enable"):
-        "completions copy the request's IDO attribute while IDO Completion Enable is clear",
 }
 
 
