@@ -185,7 +185,7 @@ ERR_MASK = 0x7fffe
 
 PORT_REGS = {
     0x000: Reg("PORT_CTRL", rw=0x1f, w1s=0x100),
-    0x004: Reg("PORT_STATUS", dynamic=0x001ff7f7),
+    0x004: Reg("PORT_STATUS", reset=0x00100004, dynamic=0x001ff7f7),
     0x008: Reg("CONTAIN_STATUS", w1c=0xff, dynamic=0xff),
     0x00c: Reg("CONTAIN_CTRL", reset=0x80, rw=0x82, w1s=0x1),
     0x010: Reg("CPL_TIMEOUT", reset=10000, rw=0xffff),

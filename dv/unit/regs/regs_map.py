@@ -55,7 +55,7 @@ ERR_CORRECTABLE = sum(1 << c for c in (8, 9, 10, 11))
 
 PORT_REGS = [
     Reg("PORT_CTRL", 0x000, "RW", rw=0x1F, w1s=0x100),
-    Reg("PORT_STATUS", 0x004, "RO", dynamic=0x001FF7F7),
+    Reg("PORT_STATUS", 0x004, "RO", reset=0x00100004, dynamic=0x001FF7F7),
     Reg("CONTAIN_STATUS", 0x008, "W1C", reset=0x10, w1c=0xFF, dynamic=0xFF),
     Reg("CONTAIN_CTRL", 0x00C, "RW", reset=0x80, rw=0x82, w1s=0x1),
     Reg("CPL_TIMEOUT", 0x010, "RW", reset=10000, rw=0xFFFF),
