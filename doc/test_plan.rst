@@ -629,7 +629,7 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``ord_ob_arb``
      - ``onx_ord_ob_arb``
      - 9,436
-     - Routed with no DRC violation (10,679 cells in this run). WC setup +58.4, WC hold +40.4, BC setup +436.0, BC hold +18.6
+     - Routed with no DRC violation (10,357 cells in this run). WC setup +44.6, WC hold +47.3, BC setup +431.0, BC hold +18.4
    * - ``err``
      - ``onx_err``
      - 15,038
