@@ -1330,6 +1330,9 @@ class PhyModel:
         self.l1ss_timing = None
 
         self.disable_wait = 0
+        # link cycles the LTSSM takes to act on phy_link_disable_o, and the count of the current request
+        self.disable_delay = 0
+        self.disable_held = 0
         self._side_driven = None
         self.tx_bucket = 0.0
         self.tx_beat_cost = 0.0
@@ -1790,7 +1793,13 @@ class PhyModel:
         if not perst_n and self.perst_last:
             self._reset_endpoint()
         self.perst_last = perst_n
-        enabled = perst_n and not sig["phy_link_disable_o"]
+        disable = sig["phy_link_disable_o"]
+        if disable and self.link_up and self.disable_delay:
+            self.disable_held += 1
+            disable = self.disable_held > self.disable_delay
+        else:
+            self.disable_held = 0
+        enabled = perst_n and not disable
         if self.forced_down:
             self.forced_down -= 1
             if self.link_up or self.state != DETECT:

@@ -130,10 +130,10 @@ class ContainScoreboard(Scoreboard):
 
     # stimulus
 
-    def trigger(self, port, reason, label, time, reasons=None, slack=TRIGGER_SLACK_NS):
+    def trigger(self, port, reason, label, time, reasons=None, slack=TRIGGER_SLACK_NS, optional=()):
         """A containment trigger the model cannot see on the ports, at the time it happened. reasons
-        overrides the CONTAIN_STATUS bits the trigger must set, and slack is zero for a time taken
-        from the trigger's first visible effect."""
+        overrides the CONTAIN_STATUS bits the trigger must set, optional names bits it may set, and
+        slack is zero for a time taken from the trigger's first visible effect."""
         entry = Trigger(port, reason, time, label)
         self.triggers.append(entry)
         self.notes.append(("trigger", time, port))
@@ -141,6 +141,8 @@ class ContainScoreboard(Scoreboard):
             reasons = trigger_reasons(self.model, port, reason) if reason is not None else []
         for name in reasons:
             self.notes.append(("contain", time + slack, port, name))
+        if optional:
+            self.notes.append(("optional", time, port, sum(contain_bit(name) for name in optional)))
         return entry
 
     def software_trigger(self, port, label, time):
@@ -164,6 +166,7 @@ class ContainScoreboard(Scoreboard):
 
     def check(self, allow_pending=False, allow_strays=False):
         self.intervals = {port: [] for port in range(self.params.num_ports)}
+        self.optional = {}
         self.voided = []
         # malformed TLPs are dropped by the port, so the inbound checks must not look for them
         received = self.link.rx
@@ -187,6 +190,9 @@ class ContainScoreboard(Scoreboard):
         kind, time = note[0], note[1]
         if kind == "trigger":
             self._open(note[2], time)
+            return
+        if kind == "optional":
+            self.optional[note[2]] = self.optional.get(note[2], 0) | note[3]
             return
         if kind == "purge":
             self._purge()
@@ -241,6 +247,8 @@ class ContainScoreboard(Scoreboard):
                 port = None
         if port is not None and offset == 0x008 and not event.last:
             self._check_contain_status(port, event)
+        if port is not None and offset == 0x008 and event.last and not event.resp:
+            self.optional[port] = self.optional.get(port, 0) & ~event.data
         was = port is not None and self.model.apb.contained(port)
         super()._on_apb(event)
         if port is None:
@@ -270,6 +278,7 @@ class ContainScoreboard(Scoreboard):
         # the port's own link disable takes the link down, which may also be recorded as a link down
         # and a fatal surprise down
         optional = contain_bit("link_down") | contain_bit("fatal") if self.model.apb.contained(port) else 0
+        optional |= self.optional.get(port, 0)
         if event.data & required != required or event.data & ~(required | optional) & 0xff:
             self._error(f"port {port} CONTAIN_STATUS read {event.data:#04x} at {event.time:.1f} ns, expected "
                         f"{required:#04x} (optional {optional:#04x})")

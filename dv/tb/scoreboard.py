@@ -526,7 +526,9 @@ class Scoreboard:
                 self._error(f"port {port} tags: {message}")
         mem = getattr(self.env, "mem", None) if self.env is not None else None
         if mem is not None and getattr(mem, "log_entries", None):
-            for message in InboundChecker(self.model, self.link, mem.log_entries, self.msi_history).check():
+            checker = InboundChecker(self.model, self.link, mem.log_entries, self.msi_history,
+                                     getattr(self, "intervals", None))
+            for message in checker.check():
                 self._error(f"inbound: {message}")
         return self.errors
 
@@ -1031,13 +1033,41 @@ class InboundChecker:
     """Checks endpoint-initiated memory traffic: the m_axi bursts each received TLP must become (from
     env.mem's log), the completions returned for reads, and the read-after-write rule."""
 
-    def __init__(self, model, link, mem_log, msi_history=None):
+    def __init__(self, model, link, mem_log, msi_history=None, contained=None):
         self.model = model
         self.params = model.params
         self.link = link
         self.mem_log = mem_log
         self.msi_history = msi_history
+        # containment spans of each port as [start, end] in ns, end None while still contained
+        self.contained = contained or {}
         self.errors = []
+
+    def containment_after(self, port, time):
+        """The first containment span of the port that ends after time, or None."""
+        for start, end in self.contained.get(port, []):
+            if end is None or end >= time:
+                return start, end
+        return None
+
+    def _discarded(self, port, entry, expected, writes, write_index):
+        """A posted write caught by containment before its first burst was issued is discarded, so it
+        has no burst on m_axi. Its burst after the release is an error."""
+        span = self.containment_after(port, entry.t_last)
+        if span is None:
+            return False
+        start, end = span
+        burst = writes[write_index] if write_index < len(writes) else None
+        first = expected[0][0]
+        if burst is not None and burst["aw"].addr == first and (end is None or burst["aw"].time <= end):
+            return False
+        if burst is not None and burst["aw"].addr == first and entry.t_last <= end:
+            self._error(f"port {port} MWr {entry.tlp.address:#x} received at {entry.t_last:.1f} ns, caught by the "
+                        f"containment from {start:.1f} ns, was written at {burst['aw'].time:.1f} ns after the "
+                        f"release at {end:.1f} ns")
+            burst["used"] = True
+            return True
+        return True
 
     def msi_range_at(self, time):
         """The MSI range programmed when a TLP arrived."""
@@ -1116,6 +1146,10 @@ class InboundChecker:
                 start = min(addresses)
                 expected = rm.inbound_bursts(start, max(addresses) + 1 - start)
                 wanted = {address: tlp.data[address - tlp.address] for address in addresses}
+                if self._discarded(port, entry, expected, writes, write_index):
+                    if write_index < len(writes) and writes[write_index]["used"]:
+                        write_index += len(expected)
+                    continue
                 got = {}
                 for burst_address, beats in expected:
                     if write_index >= len(writes):

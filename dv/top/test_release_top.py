@@ -1,0 +1,25 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+TOP = Path(__file__).resolve().parent
+if str(TOP) not in sys.path:
+    sys.path.insert(0, str(TOP))
+
+from test_top import case_params, run  # noqa: E402
+
+CASES = {
+    "tb_contain_release": ["test_release_before_link_down", "test_contain_with_writes_on_m_axi",
+                           "test_quick_release_discards_waiting_writes", "test_release_while_b_owed"],
+    "tb_link_events": ["test_host_reset_during_slow_tlp", "test_host_reset_mid_traffic",
+                       "test_turn_off_link_down"],
+}
+
+# open design faults, each with its reason
+XFAIL = {}
+
+
+@pytest.mark.parametrize("module, name", list(case_params(CASES, XFAIL)))
+def test_release(module, name):
+    run(module, tests=[name])
