@@ -141,6 +141,12 @@ Top-level suites
        a port switched off by ``PORT_CTRL.ENABLE``, Link Disable or Secondary Bus Reset with reads owed
        and writes queued, the MSI range and Bus Master Enable changed under a stream of inbound TLPs, and
        retrain requests from software and a replay rollover merged into one.
+   * - ``test_release_top``
+     - A release of containment that reaches the port before the PHY has taken the link down, inbound
+       writes waiting for B or WREADY across a trigger and a quick release, with the posted credits after
+       the restart, a release while the endpoint finishes flow control initialisation first, host resets
+       while a TLP crawls onto a slow PHY or at random moments of traffic, and the link down after L2/L3
+       Ready, which logs no error.
    * - ``test_smoke``, ``test_dma_smoke``
      - Bring-up, one MMIO read and one DMA write and read.
    * - ``test_cover`` (in ``dv/cover``)
