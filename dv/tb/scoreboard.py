@@ -1051,23 +1051,14 @@ class InboundChecker:
         return None
 
     def _discarded(self, port, entry, expected, writes, write_index):
-        """A posted write caught by containment before its first burst was issued is discarded, so it
-        has no burst on m_axi. Its burst after the release is an error."""
-        span = self.containment_after(port, entry.t_last)
-        if span is None:
+        """A posted write caught by containment before its first burst was issued may be discarded, so
+        it has no burst on m_axi. The memory log takes an AW only once the burst before it has its W
+        beats, so its times cannot tell whether the burst was issued before the trigger, and a test
+        that needs that watches the handshakes itself."""
+        if self.containment_after(port, entry.t_last) is None:
             return False
-        start, end = span
         burst = writes[write_index] if write_index < len(writes) else None
-        first = expected[0][0]
-        if burst is not None and burst["aw"].addr == first and (end is None or burst["aw"].time <= end):
-            return False
-        if burst is not None and burst["aw"].addr == first and entry.t_last <= end:
-            self._error(f"port {port} MWr {entry.tlp.address:#x} received at {entry.t_last:.1f} ns, caught by the "
-                        f"containment from {start:.1f} ns, was written at {burst['aw'].time:.1f} ns after the "
-                        f"release at {end:.1f} ns")
-            burst["used"] = True
-            return True
-        return True
+        return burst is None or burst["aw"].addr != expected[0][0]
 
     def msi_range_at(self, time):
         """The MSI range programmed when a TLP arrived."""
@@ -1147,8 +1138,6 @@ class InboundChecker:
                 expected = rm.inbound_bursts(start, max(addresses) + 1 - start)
                 wanted = {address: tlp.data[address - tlp.address] for address in addresses}
                 if self._discarded(port, entry, expected, writes, write_index):
-                    if write_index < len(writes) and writes[write_index]["used"]:
-                        write_index += len(expected)
                     continue
                 got = {}
                 for burst_address, beats in expected:

@@ -8,6 +8,7 @@ import ref_contain as rc
 import ref_model as rm
 from env import PORT_CTRL_ENABLE, PORT_CTRL_PERST_RELEASE
 from phy import OnxTlp
+from ref_inbound import MasterMonitor
 from scoreboard import now_ns
 from tb_contain_common import CONTAIN_CTRL, CONTAIN_STATUS, ERR_STATUS, PORT_STATUS, start
 
@@ -71,8 +72,14 @@ async def wait_received(harness, port, tlp, timeout_ns=20_000):
         await RisingEdge(harness.dut.link_clk_i)
 
 
+def watch_master(harness):
+    harness.master = MasterMonitor(harness.dut)
+    harness.master.start()
+
+
 def write_bursts(harness, port, after=0.0):
-    return [entry for entry in harness.env.mem.entries("AW") if entry.id == port and entry.time >= after]
+    """AW handshakes of the port's writes on m_axi."""
+    return [aw for aw in harness.master.events["aw"] if aw.id == port and aw.time >= after]
 
 
 def hold_b(harness):
@@ -162,6 +169,7 @@ async def test_contain_with_writes_on_m_axi(dut):
     three complete, the fourth is never written, and the restarted posted credits start from the
     advertised values with no overflow."""
     harness = await start(dut)
+    watch_master(harness)
     port = 0
     mem = harness.env.mem
     await harness.set_mps_mrrs(port, mps_code=harness.params.mps_code_supported)
@@ -314,6 +322,7 @@ async def test_quick_release_discards_waiting_writes(dut):
     """Inbound writes wait for a slow WREADY at a software trigger, and the port is released as soon as
     the link is down. Only the writes already issued on m_axi at the trigger reach memory."""
     harness = await start(dut)
+    watch_master(harness)
     port = 0
     mem = harness.env.mem
     mem.set_backpressure(w=0.95)
@@ -374,6 +383,7 @@ async def test_release_while_b_owed(dut):
     as the link is down. The partner finishes flow control initialisation first and the data link
     must still become active."""
     harness = await start(dut)
+    watch_master(harness)
     port = 0
     mem = harness.env.mem
     phy = harness.phy(port)

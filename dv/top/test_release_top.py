@@ -17,11 +17,7 @@ CASES = {
 }
 
 # open design faults, each with its reason
-XFAIL = {
-    ("tb_contain_release", "test_quick_release_discards_waiting_writes"):
-        "an inbound write that was not yet issued on m_axi at a software trigger is still issued after a "
-        "release made as soon as the link is down",
-}
+XFAIL = {}
 
 
 @pytest.mark.parametrize("module, name", list(case_params(CASES, XFAIL)))
