@@ -527,8 +527,9 @@ class Scoreboard:
                 self._error(f"port {port} tags: {message}")
         mem = getattr(self.env, "mem", None) if self.env is not None else None
         if mem is not None and getattr(mem, "log_entries", None):
-            for message in InboundChecker(self.model, self.link, mem.log_entries, self.msi_history,
-                                          self.ido_history).check():
+            checker = InboundChecker(self.model, self.link, mem.log_entries, self.msi_history,
+                                     self.ido_history, getattr(self, "intervals", None))
+            for message in checker.check():
                 self._error(f"inbound: {message}")
         return self.errors
 
@@ -1038,14 +1039,33 @@ class InboundChecker:
     """Checks endpoint-initiated memory traffic: the m_axi bursts each received TLP must become (from
     env.mem's log), the completions returned for reads, and the read-after-write rule."""
 
-    def __init__(self, model, link, mem_log, msi_history=None, ido_history=None):
+    def __init__(self, model, link, mem_log, msi_history=None, ido_history=None, contained=None):
         self.model = model
         self.params = model.params
         self.link = link
         self.mem_log = mem_log
         self.msi_history = msi_history
         self.ido_history = ido_history
+        # containment spans of each port as [start, end] in ns, end None while still contained
+        self.contained = contained or {}
         self.errors = []
+
+    def containment_after(self, port, time):
+        """The first containment span of the port that ends after time, or None."""
+        for start, end in self.contained.get(port, []):
+            if end is None or end >= time:
+                return start, end
+        return None
+
+    def _discarded(self, port, entry, expected, writes, write_index):
+        """A posted write caught by containment before its first burst was issued may be discarded, so
+        it has no burst on m_axi. The memory log takes an AW only once the burst before it has its W
+        beats, so its times cannot tell whether the burst was issued before the trigger, and a test
+        that needs that watches the handshakes itself."""
+        if self.containment_after(port, entry.t_last) is None:
+            return False
+        burst = writes[write_index] if write_index < len(writes) else None
+        return burst is None or burst["aw"].addr != expected[0][0]
 
     def ido_completion_at(self, port, time):
         """IDO Completion Enable of the port when a request arrived."""
@@ -1135,6 +1155,8 @@ class InboundChecker:
                 start = min(addresses)
                 expected = rm.inbound_bursts(start, max(addresses) + 1 - start)
                 wanted = {address: tlp.data[address - tlp.address] for address in addresses}
+                if self._discarded(port, entry, expected, writes, write_index):
+                    continue
                 got = {}
                 for burst_address, beats in expected:
                     if write_index >= len(writes):
