@@ -300,6 +300,7 @@ module onx_top
   port_host_cfg_t port_host_cfg_array[NUM_PORTS];
   logic port_ready[NUM_PORTS];
   logic port_contained[NUM_PORTS];
+  logic port_ib_discard[NUM_PORTS];
   logic ob_restart[NUM_PORTS];
   logic ob_p_data_valid[NUM_PORTS];
   logic ob_p_data_ready[NUM_PORTS];
@@ -477,7 +478,7 @@ module onx_top
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign port_host_cfg_array[port] = port_host_cfg[port];
-    assign dma_flush[port] = port_contained[port];
+    assign dma_flush[port] = port_contained[port] || port_ib_discard[port];
     assign dma_strict[port] = port_host_cfg[port].strict_write;
     assign dma_mps[port] = port_host_cfg[port].mps;
     assign dma_root_port_id[port] = port_link_cfg[port].root_port_id;
@@ -512,6 +513,7 @@ module onx_top
         .l12_residency_clear_i(l12_residency_clear[port]),
         .contain_status_o(contain_status[port]),
         .contained_o(port_contained[port]),
+        .ib_discard_o(port_ib_discard[port]),
         .ob_restart_o(ob_restart[port]),
         .port_ready_o(port_ready[port]),
         .port_status_o(port_status[port]),

@@ -34,6 +34,7 @@ module onx_port
     input logic l12_residency_clear_i,
     output logic [CONTAIN_REASONS-1:0] contain_status_o,
     output logic contained_o,
+    output logic ib_discard_o,
     output logic port_ready_o,
     output port_status_t port_status_o,
     output port_event_t port_event_o,
@@ -318,6 +319,8 @@ module onx_port
   // inbound queue from the link half to the host half
   logic ib_restart_host;
   logic ib_discard_host;
+
+  assign ib_discard_o = ib_discard_host;
   logic ib_p_valid;
   logic ib_p_ready;
   tlp_hdr_t ib_p_hdr;
