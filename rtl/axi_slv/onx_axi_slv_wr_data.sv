@@ -95,6 +95,7 @@ module onx_axi_slv_wr_data
   logic cancel;
   logic post_err_okay;
   logic post_port_ready;
+  logic post_restart;
   logic [$clog2(B_DEPTH+1)-1:0] unused_b_count;
 
   // w input register
@@ -233,11 +234,13 @@ module onx_axi_slv_wr_data
     post_drop = post.drop || out_abort_q;
     post_err_okay = 1'b0;
     post_port_ready = 1'b0;
+    post_restart = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (post.port == PORT_W'(p)) begin
         post_drop = post.drop || out_abort_q || contain_i[p];
         post_err_okay = err_okay_i[p];
         post_port_ready = post.is_hdr ? ob_p_hdr_ready_i[p] : ob_p_data_ready_i[p];
+        post_restart = ob_restart_i[p];
       end
     end
   end
@@ -245,7 +248,8 @@ module onx_axi_slv_wr_data
   // A dropped burst whose first words already reached its port's queue still sends a header, with a
   // word count that differs from the words sent, which the queue takes as an abort of those words.
   // Left there, they would be counted into the next burst and lose it. A restart of the queue drops
-  // them by itself, and the count restarts with it.
+  // them by itself, and the count restarts with it. A cancel is withdrawn in the first cycle of the
+  // restart rather than the next, so the queue sees its offer change only while it restarts.
   always_comb begin
     post_sent = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -255,7 +259,7 @@ module onx_axi_slv_wr_data
     end
   end
 
-  assign cancel = post.is_hdr && post_drop && (post_sent != '0);
+  assign cancel = post.is_hdr && post_drop && (post_sent != '0) && !post_restart;
   assign cancel_words = (post_sent == 8'd1) ? 8'd2 : post_sent - 8'd1;
   assign post_ready = post.is_hdr ?
       (post_b_in_ready && ((post_drop && !cancel) || post_port_ready)) :
@@ -305,6 +309,19 @@ module onx_axi_slv_wr_data
     end
     assign word_release_o[p] = here && post_ready && !post.is_hdr;
     assign hdr_release_o[p] = here && post_ready && post.is_hdr;
+
+    // an offer stays until taken, unless the port's containment or queue restart discards it
+    ob_word_t  data_offer;
+    ob_burst_t hdr_offer;
+    assign data_offer = ob_p_data_o[p];
+    assign hdr_offer  = ob_p_hdr_o[p];
+
+    `ONX_ASSERT(data_held_a, clk_i, rst_ni,
+                ob_p_data_valid_o[p] && !ob_p_data_ready_i[p] |=>
+                contain_i[p] || (ob_p_data_valid_o[p] && $stable(data_offer)))
+    `ONX_ASSERT(hdr_held_a, clk_i, rst_ni,
+                ob_p_hdr_valid_o[p] && !ob_p_hdr_ready_i[p] |=>
+                contain_i[p] || ob_restart_i[p] || (ob_p_hdr_valid_o[p] && $stable(hdr_offer)))
   end
 
   // posted write responses, once the header is in its queue
@@ -420,22 +437,6 @@ module onx_axi_slv_wr_data
   // error bursts are answered after their last beat is discarded
   assign err_valid_o = take && last && (cmd_i.route == ROUTE_ERROR);
   assign err_o = '{id: cmd_i.id, resp: cmd_i.error_resp};
-
-  // a queue write is held until taken, unless its port is contained
-  logic [NUM_PORTS-1:0] queue_valid;
-  logic [NUM_PORTS-1:0] queue_ready;
-  logic [NUM_PORTS-1:0] queue_contain;
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      queue_valid[p]   = ob_p_data_valid_o[p] || ob_p_hdr_valid_o[p];
-      queue_ready[p]   = ob_p_data_valid_o[p] ? ob_p_data_ready_i[p] : ob_p_hdr_ready_i[p];
-      queue_contain[p] = contain_i[p];
-    end
-  end
-
-  `ONX_ASSERT(queue_hold_a, clk_i, rst_ni, |(queue_valid & ~queue_ready) |=> ((queue_valid == $past
-                                           (queue_valid)) && $stable(post)) || |($past(queue_valid)
-                                           & queue_contain))
 
   // the page offset of the last byte is used by reads only
   logic unused_cmd;

@@ -487,10 +487,13 @@ module onx_ord_ob_queue
                        cpl_data_rpeer;
 
   // host side
-  `ONX_ASSERT_STABLE(PDataHeld, aclk_i, aresetn_i, ob_p_data_valid_i, ob_p_data_ready_o,
-                     ob_p_data_i)
-  `ONX_ASSERT_STABLE(PHdrHeld, aclk_i, aresetn_i, ob_p_hdr_valid_i, ob_p_hdr_ready_o, ob_p_hdr_i)
-  `ONX_ASSERT_STABLE(NpHeld, aclk_i, aresetn_i, ob_np_valid_i, ob_np_ready_o, ob_np_i)
+  // A containment of the port withdraws a posted or non-posted offer, and a cancelled posted burst
+  // replaces its header. Only the producers see the containment, so they check that an offer is
+  // otherwise held until taken. Here a withdrawal is allowed, but a held offer must not change.
+  `ONX_ASSERT(PDataHeld, aclk_i, aresetn_i,
+              ob_p_data_valid_i && !ob_p_data_ready_o |=> !ob_p_data_valid_i || $stable(ob_p_data_i))
+  `ONX_ASSERT(NpHeld, aclk_i, aresetn_i,
+              ob_np_valid_i && !ob_np_ready_o |=> !ob_np_valid_i || $stable(ob_np_i))
   `ONX_ASSERT_STABLE(CplHdrHeld, aclk_i, aresetn_i, ob_cpl_hdr_valid_i, ob_cpl_hdr_ready_o,
                      ob_cpl_hdr_i)
   `ONX_ASSERT_STABLE(CplDataHeld, aclk_i, aresetn_i, ob_cpl_data_valid_i, ob_cpl_data_ready_o,

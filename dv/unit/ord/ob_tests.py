@@ -3,7 +3,7 @@ the expected split of its burst and against the ordering rules (no non-posted re
 completion without relaxed ordering passes an earlier posted TLP; posted TLPs may pass)."""
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from cocotbext.pcie.core.utils import PcieId
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpAttr, TlpType
 
@@ -61,6 +61,8 @@ class OutboundEnv:
         self.gap_prob = 0.15
         self.epoch = 0
         self.items = []
+        self.withdraw_np = False
+        self.withdrawn = []
 
     # setup
     async def start(self):
@@ -190,15 +192,18 @@ class OutboundEnv:
         return item
 
     # host drivers
-    async def _handshake(self, valid):
-        """Wait for ready with valid held; returns after the edge that took the transfer."""
+    async def _handshake(self, valid, withdraw=None):
+        """Wait for ready with valid held; returns True after the edge that took the transfer, or
+        False after an edge that did not take it once withdraw() says the producer gives it up."""
         d = self.dut
         while True:
             await ReadOnly()
             fire = int(getattr(d, valid).value) and int(getattr(d, valid.replace("valid", "ready")).value)
             await RisingEdge(d.aclk)
             if fire:
-                return
+                return True
+            if withdraw is not None and withdraw():
+                return False
 
     async def _idle(self):
         while self.rng.random() < self.gap_prob:
@@ -250,8 +255,10 @@ class OutboundEnv:
             d.np_valid.value = 1
             d.np_hdr.value = hdr_value(item.tlp)
             d.np_data.value = int.from_bytes(bytes(item.tlp.data[:4]).ljust(4, b"\0"), "little")
-            await self._handshake("np_valid")
+            taken = await self._handshake("np_valid", lambda: self.withdraw_np)
             d.np_valid.value = 0
+            if not taken:
+                self.withdrawn.append(item)
             self.current[NP] = None
 
     async def _cpl_driver(self):
@@ -666,6 +673,40 @@ async def test_block_and_contain(dut):
     await env.drain()
     env.check_commits()
 
+
+
+@cocotb.test()
+async def test_np_offer_withdrawn(dut):
+    """A containment makes the tracker withdraw a request that the full non-posted queue has not
+    taken, and drop the rest of its queue. The queue takes nothing of it, the containment discards
+    what was queued, and later traffic is correct."""
+    env = OutboundEnv(dut, make_rng("withdraw"), mps=256)
+    await env.start()
+    withhold(env, NP)
+    for _ in range(40):
+        env.add_np("mrd32")
+    await wait_for(env, lambda: env.current[NP] is not None and int(dut.np_valid.value) and
+                   not int(dut.np_ready.value), what="non-posted offer held")
+    await ClockCycles(dut.aclk, 5)
+    assert env.current[NP] is not None and not int(dut.np_ready.value), "offer taken"
+    before = (len(env.commits), sum(env.emitted.values()))
+    env.backlog[NP] = []
+    env.withdraw_np = True
+    await wait_for(env, lambda: env.current[NP] is None, what="withdrawal")
+    env.withdraw_np = False
+    assert len(env.withdrawn) == 1
+    dut.contain.value = 1
+    await wait_for(env, lambda: not int(dut.tx_pending.value), what="containment flush")
+    await link_cycles(env, 50)
+    assert (len(env.commits), sum(env.emitted.values())) == before, "sent while contained"
+    dut.contain.value = 0
+    env.pending = {P: [], NP: [], CPL: []}
+    release(env, NP)
+    env.lenient_before = env.link_cycle
+    env.commits, env.tlp_classes = [], []
+    random_mix(env, 20, 15, 10)
+    await env.drain()
+    env.check_commits()
 
 
 @cocotb.test()
