@@ -703,6 +703,9 @@ and bounds the paths into the registers of each one listed below. A wrapper that
 but has none of its registers stops the SDC with an error that names it, so ``make pnr`` and ``make sta``
 fail instead of leaving the crossing unbounded. A wrapper that synthesis removed whole is counted as
 removed. The SDC prints the counts, and ``make sta`` lists the bounded paths as the ``path delay`` group.
+It also stops with an error on a synchronizer flop whose data input is not driven by exactly one flop or
+input pin through inverters and buffers alone, because logic in front of a synchronizer can glitch and
+bits decoded from one state can be resolved apart.
 
 .. list-table::
    :header-rows: 1

@@ -167,6 +167,13 @@ set wrappers [crossing_wrappers $modules [current_design] "" ""]
 # Data pins of the registers by RTL name, without the set and reset pins that all_registers also lists.
 # Synthesis keeps each unit as a module and flattens the rest, so a unit boundary is a slash and any
 # other level a dot, and a flop's name ends in its bit and cell type.
+proc register_of {pin_name} {
+  set register [string map {/ . \\ {}} [string range $pin_name 0 [expr {[string last / $pin_name] - 1}]]]
+  regsub {\$.*$} $register {} register
+  regsub {(\[[0-9]+\])+$} $register {} register
+  return $register
+}
+
 set reset_pins [dict create]
 foreach pin [all_registers -async_pins] {
   dict set reset_pins [get_full_name $pin] 1
@@ -177,10 +184,7 @@ foreach pin [all_registers -data_pins] {
   if {[dict exists $reset_pins $name]} {
     continue
   }
-  set register [string map {/ . \\ {}} [string range $name 0 [expr {[string last / $name] - 1}]]]
-  regsub {\$.*$} $register {} register
-  regsub {(\[[0-9]+\])+$} $register {} register
-  dict lappend registers $register $pin
+  dict lappend registers [register_of $name] $pin
 }
 
 set crossing [dict create]
@@ -198,7 +202,7 @@ foreach {kind path} $wrappers {
     lappend unmatched $kind $path
   }
   foreach pin $pins {
-    dict set crossing [get_full_name $pin] 1
+    dict set crossing [get_full_name $pin] $kind
   }
 }
 
@@ -231,6 +235,51 @@ foreach kind [dict keys $crossing_registers] {
 }
 puts "crossing wrappers: [join $summary {, }], $removed removed by synthesis,\
   [dict size $crossing] register pins bounded"
+
+# A synchronizer flop takes a flop of the source domain or a pin, with nothing between but inverters
+# and buffers. Logic in front of it can glitch, and bits decoded from one state can resolve apart. A
+# gate counts when two of its inputs are live, so the test-mode bypass of a reset synchronizer, held by
+# the case analysis above, does not.
+set driven_by_logic {}
+dict for {name kind} $crossing {
+  if {$kind ne "onx_sync"} {
+    continue
+  }
+  set pin [get_pins $name]
+  set starts [get_fanin -to $pin -flat -startpoints_only]
+  set live [dict create]
+  foreach cone_pin [get_fanin -to $pin -flat] {
+    dict set live [get_full_name $cone_pin] 1
+  }
+  set skip [list "" [get_full_name [get_cells -of_objects $pin]]]
+  foreach start $starts {
+    if {![get_property $start is_port]} {
+      lappend skip [get_full_name [get_cells -of_objects $start]]
+    }
+  }
+  set gates 0
+  foreach cell [get_fanin -to $pin -flat -only_cells] {
+    if {[lsearch -exact $skip [get_full_name $cell]] >= 0} {
+      continue
+    }
+    set inputs_live 0
+    foreach input [get_pins -of_objects $cell -filter "direction == input"] {
+      if {[dict exists $live [get_full_name $input]]} {
+        incr inputs_live
+      }
+    }
+    if {$inputs_live > 1} {
+      incr gates
+    }
+  }
+  if {[llength $starts] != 1 || $gates > 0} {
+    lappend driven_by_logic "$name ([llength $starts] sources, $gates gates)"
+  }
+}
+if {[llength $driven_by_logic] > 0} {
+  error "[llength $driven_by_logic] synchronizer flops are not driven by one flop alone:\
+    [join [lrange $driven_by_logic 0 9] {, }][expr {[llength $driven_by_logic] > 10 ? " and more" : ""}]"
+}
 
 # CLKREQ# and WAKE# are board signals asynchronous to every clock, so their path into the pin synchronizer
 # is bounded by one always-on period, the board's share included, instead of a clocked check.

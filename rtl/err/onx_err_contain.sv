@@ -30,6 +30,7 @@ module onx_err_contain
   logic [CONTAIN_REASONS-1:0] set;
   logic [CONTAIN_REASONS-1:0] status_d;
   logic [CONTAIN_REASONS-1:0] status_q;
+  logic contained_q;
 
   always_comb begin
     trigger = '0;
@@ -47,17 +48,20 @@ module onx_err_contain
   // a trigger in the same cycle as its clear wins
   assign status_d = (status_q & ~clear_i) | set;
 
-  // the port leaves host reset contained
+  // The port leaves host reset contained. The summary has a flop of its own because it crosses to
+  // the link side.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= CONTAIN_REASONS'(1) << CONTAIN_HOST_RESET;
+      contained_q <= 1'b1;
     end else begin
       status_q <= status_d;
+      contained_q <= |status_d;
     end
   end
 
   assign status_o = status_q;
-  assign contained_o = |status_q;
+  assign contained_o = contained_q;
 
   // assertions
   `ONX_ASSERT(HeldInLinkReset, clk_i, rst_ni,
@@ -67,6 +71,7 @@ module onx_err_contain
   `ONX_ASSERT(TriggerContains, clk_i, rst_ni, (|set) |=> contained_o)
   `ONX_ASSERT(ClearOnlyBySoftware, clk_i, rst_ni,
               $fell(contained_o) |-> $past(clear_i != '0))
+  `ONX_ASSERT(ContainedIsStatus, clk_i, rst_ni, contained_o == (|status_q))
   `ONX_ASSERT_KNOWN(StatusKnown, clk_i, rst_ni, status_q)
 
 endmodule

@@ -322,6 +322,8 @@ module onx_pm
       .dst_update_o(ltr_update_unused)
   );
 
+  // flops of the link shell. L1 and wake_req can fall in one link cycle, and onx_pm_aon does not act
+  // on the two resolved apart.
   onx_sync #(
       .WIDTH(3)
   ) u_link_aon_sync (

@@ -92,6 +92,7 @@ module onx_pm_aon
   logic power_on_done;
   logic stay_done;
   logic exit_q;
+  logic woken_q;
   logic ep_clkreq;
 
   assign ep_clkreq = !clkreq_n_i;
@@ -102,7 +103,8 @@ module onx_pm_aon
     state_d = state_q;
     unique case (state_q)
       AON_IDLE: begin
-        if (l1_i && !wake_req_i && !exit_q && cfg_i.l1ss_enable && (l11_ok || l12_ok)) begin
+        if (l1_i && !wake_req_i && !exit_q && !woken_q && cfg_i.l1ss_enable &&
+            (l11_ok || l12_ok)) begin
           state_d = AON_RELEASE;
         end
       end
@@ -143,6 +145,7 @@ module onx_pm_aon
       power_on_q <= '0;
       stay_q <= '0;
       exit_q <= 1'b0;
+      woken_q <= 1'b0;
       clkreq_n_oe_o <= 1'b0;
       wake_ack_o <= 1'b0;
       substate_o <= L1_SUB_L10;
@@ -173,6 +176,15 @@ module onx_pm_aon
         exit_q <= 1'b0;
       end else if (state_q inside {AON_L11, AON_L12} && ep_clkreq) begin
         exit_q <= 1'b1;
+      end
+
+      // L1 and wake_req fall together at the end of a port exit but can be synchronized a cycle
+      // apart. The link leaves L1 after every port exit, so L1 alone is not taken as a new L1 until
+      // it has been seen low.
+      if (!l1_i) begin
+        woken_q <= 1'b0;
+      end else if (wake_req_i) begin
+        woken_q <= 1'b1;
       end
 
       clkreq_n_oe_o <= state_d inside {AON_IDLE, AON_POWER_ON};
@@ -212,6 +224,8 @@ module onx_pm_aon
   // assertions
   `ONX_ASSERT(aon_released_in_substate, clk_i, rst_ni,
               state_q inside {AON_L11, AON_L12} |-> !clkreq_n_oe_o)
+  `ONX_ASSERT(aon_no_release_after_wake, clk_i, rst_ni,
+              woken_q |-> state_d inside {AON_IDLE, AON_L12, AON_POWER_ON})
   `ONX_ASSERT(aon_no_release_on_wake, clk_i, rst_ni,
               state_q == AON_IDLE && wake_req_i |=> state_q == AON_IDLE)
   `ONX_ASSERT(aon_wake_ack_with_clock, clk_i, rst_ni, wake_ack_o |-> clkreq_n_oe_o)

@@ -494,10 +494,18 @@ module onx_pm_link
   assign pm_ack_drop_o = phy_pm_req_o >= PM_REQ_L1 && !ready_q;
   assign fc_flush_o = state_q inside {PM_WAIT, PM_REQUEST_ACK};
 
-  // always-on side
-  assign l1_o = state_q inside {PM_L1, PM_EXIT_WAKE, PM_EXIT} && entry_q != ENTRY_L23;
-  assign l1_pcipm_o = entry_q == ENTRY_PCIPM;
-  assign wake_req_o = state_q inside {PM_EXIT_WAKE, PM_EXIT};
+  // always-on side, from flops because each one goes straight into a synchronizer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_o <= 1'b0;
+      l1_pcipm_o <= 1'b0;
+      wake_req_o <= 1'b0;
+    end else begin
+      l1_o <= state_d inside {PM_L1, PM_EXIT_WAKE, PM_EXIT} && entry_d != ENTRY_L23;
+      l1_pcipm_o <= entry_d == ENTRY_PCIPM;
+      wake_req_o <= state_d inside {PM_EXIT_WAKE, PM_EXIT};
+    end
+  end
 
   // clock gates close once L1 has held for a while with no wake cause visible to the shell
   logic wake_cause;
@@ -539,6 +547,9 @@ module onx_pm_link
   `ONX_ASSERT(pm_code_stable, clk_i, rst_ni, msg_busy_q |-> msg_code_i == msg_code_q)
   `ONX_ASSERT(pm_to_expired_once, clk_i, rst_ni, to_expired_o |=> !to_expired_o)
   `ONX_ASSERT(pm_gates_open_awake, clk_i, rst_ni, !gate_open_o |-> $past(state_q) == PM_L1)
+  `ONX_ASSERT(pm_aon_follows_state, clk_i, rst_ni,
+              l1_o == (state_q inside {PM_L1, PM_EXIT_WAKE, PM_EXIT} && entry_q != ENTRY_L23) &&
+              wake_req_o == (state_q inside {PM_EXIT_WAKE, PM_EXIT}))
   `ONX_ASSERT(pm_wake_before_exit, clk_i, rst_ni,
               state_q == PM_EXIT_WAKE && state_d == PM_EXIT |-> wake_ack_i)
   `ONX_ASSERT_KNOWN(pm_outputs_known, clk_i, rst_ni, {state_q, phy_pm_req_o, tx_block_o,

@@ -616,10 +616,21 @@ module onx_port_link
 
   assign host_status_o = port_status_t'(status_host);
 
+  // the discard is a decode, so it crosses from a flop of the free-running clock
+  logic discard_q;
+
+  always_ff @(posedge link_clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      discard_q <= 1'b1;
+    end else begin
+      discard_q <= discard;
+    end
+  end
+
   onx_sync u_ob_discard_sync (
       .clk_i(aclk_i),
       .rst_ni(aresetn_i),
-      .d_i(discard),
+      .d_i(discard_q),
       .q_o(host_discard_o)
   );
 

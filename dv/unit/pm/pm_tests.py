@@ -524,6 +524,61 @@ async def test_l12_timing(dut):
     env.check()
 
 
+async def resolve_apart(env, late_bit, resolved):
+    """The first flops of the link to always-on synchronizer as metastability can leave them: when
+    more than one input changes within an always-on cycle, late_bit keeps its old value for one
+    cycle and is taken at the next edge."""
+    d = env.dut
+    stage = d.u_pm.u_link_aon_sync.stage_q
+    first_mask = (1 << len(d.u_pm.u_link_aon_sync.d_i)) - 1
+    previous = None
+    while True:
+        await RisingEdge(d.aon_clk)
+        await Timer(1, unit="ns")
+        value = int(stage.value)
+        first = value & first_mask
+        if previous is not None:
+            changed = first ^ previous
+            if bin(changed).count("1") > 1 and (changed >> late_bit) & 1:
+                first ^= 1 << late_bit
+                stage.value = (value & ~first_mask) | first
+                resolved.append(env.cycle)
+        previous = first
+
+
+async def clkreq_released_in_l1_only(env, seen):
+    d = env.dut
+    while True:
+        await RisingEdge(d.link_clk)
+        await ReadOnly()
+        if not int(d.clkreq_n_oe.value) and int(d.phy_pm_req.value) == PM_REQ_NONE:
+            seen.append(env.cycle)
+
+
+@cocotb.test()
+async def test_aon_crossing_skew(dut):
+    """L1 and wake_req of the link shell fall in one link cycle when a port exit from L1.2 ends.
+    Synchronized one always-on cycle apart, in either order, they must not make the port release
+    CLKREQ# with the link back in L0, and the stay and the exit time on the pins still hold."""
+    env = PmEnv(dut)
+    await env.start(l1ss_enable=1, aspm_l11_enable=1, aspm_l12_enable=1)
+    env.ep_l1ss = True
+    env.config(aspm_l1=1, l1_idle=64)
+    await env.cycles(100)
+    released = []
+    cocotb.start_soon(clkreq_released_in_l1_only(env, released))
+    # synchronizer inputs: {l1, l1_pcipm, wake_req}
+    for late_bit, what in ((2, "L1 resolved late"), (0, "wake_req resolved late")):
+        resolved = []
+        skew = cocotb.start_soon(resolve_apart(env, late_bit, resolved))
+        await l12_port_exit(env, 0, 0, what)
+        await env.cycles(40 * LINK_PER_AON)
+        skew.cancel()
+        assert resolved, f"{what}: no two synchronizer inputs changed in one always-on cycle"
+        assert not released, f"{what}: CLKREQ# released with phy_pm_req at L0 in link cycles {released[:4]}"
+    env.check()
+
+
 async def turn_off(env):
     mark = env.cycle
     await env.host_pulse("pme_turn_off")
