@@ -693,10 +693,13 @@ its clocks. Each timing exception carries its reason as a ``-comment``.
        short high on the line is false.
    * - unrelated clocks
      - The three clocks are unrelated, so a path from one domain to another is false unless it ends in a
-       crossing wrapper.
+       crossing wrapper. A register of one domain that takes a path from another stops the SDC with an
+       error unless it is a crossing wrapper's register or is listed in the SDC with its reason. None is
+       listed.
    * - crossing wrapper
-     - A path into the first flop of a synchronizer, the word of an ``onx_cfg_sync`` or the read register
-       of a two-clock RAM built from flops is bounded by the shorter of the two periods instead.
+     - A path into the first flop of a synchronizer, the word of an ``onx_cfg_sync`` or ``onx_word_sync``
+       or the read register of a two-clock RAM built from flops is bounded by the shorter of the two
+       periods instead.
 
 The SDC counts the crossing wrappers in the hierarchy that synthesis elaborated, not by instance name,
 and bounds the paths into the registers of each one listed below. A wrapper that is still in the netlist
@@ -716,6 +719,8 @@ bits decoded from one state can be resolved apart.
    * - ``onx_sync``
      - ``stage_q``, every stage but the last, which synthesis names ``q_o``
    * - ``onx_cfg_sync``
+     - ``dst_data_q``, or ``dst_data_o`` as synthesis names it
+   * - ``onx_word_sync``
      - ``dst_data_q``, or ``dst_data_o`` as synthesis names it
    * - ``onx_ram_2c`` with two clocks, built from flops
      - ``rdata_q``, or ``rdata_o`` as synthesis names it

@@ -96,9 +96,9 @@ if {[llength $resets] > 0} {
 }
 
 # A crossing wrapper bounds the path into the first flop of an onx_sync (a single bit, or a gray-coded
-# FIFO pointer that must not skew by more than one step), the destination word of an onx_cfg_sync and
-# the read register of a two-clock RAM built from flops (both written well before the synchronized
-# handshake or pointer that lets them be read). The wrappers are counted in the hierarchy that synthesis
+# FIFO pointer that must not skew by more than one step), the destination word of an onx_cfg_sync or
+# onx_word_sync and the read register of a two-clock RAM built from flops (all written well before the
+# synchronized handshake or pointer that lets them be read). The wrappers are counted in the hierarchy that synthesis
 # elaborated, and each one must still have the registers its bound ends on, so that renaming such a
 # register stops the run instead of leaving the crossing unbounded. A wrapper that synthesis removed
 # whole has nothing to bound. A two-clock RAM built from macros keeps its crossing inside the macros, and
@@ -106,6 +106,7 @@ if {[llength $resets] > 0} {
 set crossing_registers [dict create \
   onx_sync {stage_q} \
   onx_cfg_sync {dst_data_q dst_data_o} \
+  onx_word_sync {dst_data_q dst_data_o} \
   onx_ram_2c {rdata_q rdata_o}]
 
 if {[info exists ::env(RESULTS_DIR)]} {
@@ -303,6 +304,60 @@ if {[llength $board] > 0} {
   if {[llength $board_resets] > 0} {
     set_false_path -comment "asynchronous input" -from $board -to $board_resets
   }
+}
+
+# Every path from one domain into a register of another must end in a crossing wrapper or be listed
+# here, by register and with its reason, because the false paths below would hide it. At the top, an
+# input port launches in the domain of its clock.
+set crossing_listed [dict create]
+
+set capture_domain_of [dict create]
+dict for {clock domain} $clocks {
+  foreach pin [all_registers -clock $clock -data_pins] {
+    if {![dict exists $reset_pins [get_full_name $pin]]} {
+      dict set capture_domain_of [get_full_name $pin] $domain
+    }
+  }
+}
+set unbounded [dict create]
+foreach launch_domain [lsort -unique [dict values $clocks]] {
+  set starts {}
+  dict for {clock domain} $clocks {
+    if {$domain eq $launch_domain} {
+      lappend starts {*}[all_registers -clock $clock -output_pins]
+    }
+  }
+  if {$top_level && [dict exists $inputs $launch_domain]} {
+    lappend starts {*}[dict get $inputs $launch_domain]
+  }
+  if {[llength $starts] == 0} {
+    continue
+  }
+  foreach pin [get_fanout -from $starts -endpoints_only -flat] {
+    set name [get_full_name $pin]
+    if {![dict exists $capture_domain_of $name] || [dict get $capture_domain_of $name] eq $launch_domain
+        || [dict exists $crossing $name]} {
+      continue
+    }
+    set register [register_of $name]
+    set listed 0
+    dict for {pattern reason} $crossing_listed {
+      if {[string match $pattern $register]} {
+        set listed 1
+      }
+    }
+    if {!$listed} {
+      dict lappend unbounded $register "$launch_domain to [dict get $capture_domain_of $name]"
+    }
+  }
+}
+if {[dict size $unbounded] > 0} {
+  set named {}
+  dict for {register paths} $unbounded {
+    lappend named "$register ([join [lsort -unique $paths] {, }])"
+  }
+  error "[dict size $unbounded] registers take a path from another clock domain outside a crossing wrapper:\
+    [join [lrange $named 0 9] {, }][expr {[llength $named] > 10 ? " and more" : ""}]"
 }
 
 # The three clocks are unrelated, so every path from one domain to another is false except where it ends

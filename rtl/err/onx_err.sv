@@ -152,15 +152,20 @@ module onx_err
   );
 
   logic summary_capture;
+  logic [$bits(summary_t)-1:0] summary_host;
 
-  onx_pulse_sync u_summary_sync (
+  onx_word_sync #(
+      .WIDTH($bits(summary_t))
+  ) u_summary_sync (
       .src_clk_i  (link_gclk_i),
       .src_rst_ni (link_rst_ni),
-      .src_pulse_i(summary_send),
+      .src_valid_i(summary_send),
       .src_busy_o (summary_busy),
+      .src_data_i (summary),
       .dst_clk_i  (aclk_i),
       .dst_rst_ni (aresetn_i),
-      .dst_pulse_o(summary_capture)
+      .dst_valid_o(summary_capture),
+      .dst_data_o (summary_host)
   );
 
   logic [CAUSES-1:0] cause;
@@ -198,7 +203,7 @@ module onx_err
       .rec_ready_o       (host_rec_ready),
       .rec_i             (host_rec),
       .summary_capture_i (summary_capture),
-      .summary_i         (summary),
+      .summary_i         (summary_t'(summary_host)),
       .retrain_done_i    (retrain_done),
       .link_pm_event_i   (link_pm_event_i),
       .tag_err_valid_i   (tag_err_valid_i),

@@ -13,7 +13,7 @@ module onx_err_host
     output logic        rec_ready_o,
     input  err_record_t rec_i,
 
-    // merged link events, stable while the handshake is busy
+    // merged link events, summary_i valid with summary_capture_i
     input logic     summary_capture_i,
     input summary_t summary_i,
     input logic     retrain_done_i,

@@ -312,19 +312,9 @@ module onx_err_link
     end
   end
 
-  // the held word has no reset, because a link reset must not change it while the host samples it
-  summary_t hold_q;
-
-  always_ff @(posedge clk_i) begin
-    if (summary_send_o) begin
-      hold_q <= merged;
-    end
-  end
-
-  assign summary_o = hold_q;
+  assign summary_o = merged;
 
   // assertions
-  `ONX_ASSERT(HoldStable, clk_i, rst_ni, summary_busy_i |=> $stable(hold_q))
   `ONX_ASSERT(AccEmptyWhenIdle, clk_i, rst_ni, !acc_valid_q |-> (acc_q == '0))
   `ONX_ASSERT(CauseSendsWhenIdle, clk_i, rst_ni, (cause_send_o & cause_busy_i) == '0)
   `ONX_ASSERT(RecordHeld, clk_i, rst_ni, rec_valid_o && !rec_ready_i |=> rec_valid_o)

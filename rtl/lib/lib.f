@@ -6,6 +6,7 @@ onx_ram_2c.sv
 onx_clk_gate.sv
 onx_pulse_sync.sv
 onx_cfg_sync.sv
+onx_word_sync.sv
 onx_fifo.sv
 onx_skid.sv
 onx_cdc_restart.sv

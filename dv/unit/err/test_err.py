@@ -6,8 +6,8 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 
 import sim  # noqa: E402
 
-LIB = ["onx_sync.sv", "onx_reset_sync.sv", "onx_ram_2c.sv", "onx_pulse_sync.sv", "onx_fifo.sv",
-       "onx_cdc_restart.sv", "onx_async_fifo.sv"]
+LIB = ["onx_sync.sv", "onx_reset_sync.sv", "onx_ram_2c.sv", "onx_pulse_sync.sv", "onx_word_sync.sv",
+       "onx_fifo.sv", "onx_cdc_restart.sv", "onx_async_fifo.sv"]
 SOURCES = ([sim.RTL / "onx_pkg.sv"] + [sim.RTL / "lib" / name for name in LIB] +
            sim.read_filelist(sim.RTL / "err" / "err.f") + [HERE / "tb_onx_err.sv"])
 
