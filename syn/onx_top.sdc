@@ -96,9 +96,9 @@ if {[llength $resets] > 0} {
 }
 
 # A crossing wrapper bounds the path into the first flop of an onx_sync (a single bit, or a gray-coded
-# FIFO pointer that must not skew by more than one step), the destination word of an onx_cfg_sync and
-# the read register of a two-clock RAM built from flops (both written well before the synchronized
-# handshake or pointer that lets them be read). The wrappers are counted in the hierarchy that synthesis
+# FIFO pointer that must not skew by more than one step), the destination word of an onx_cfg_sync or
+# onx_word_sync and the read register of a two-clock RAM built from flops (all written well before the
+# synchronized handshake or pointer that lets them be read). The wrappers are counted in the hierarchy that synthesis
 # elaborated, and each one must still have the registers its bound ends on, so that renaming such a
 # register stops the run instead of leaving the crossing unbounded. A wrapper that synthesis removed
 # whole has nothing to bound. A two-clock RAM built from macros keeps its crossing inside the macros, and
@@ -106,6 +106,7 @@ if {[llength $resets] > 0} {
 set crossing_registers [dict create \
   onx_sync {stage_q} \
   onx_cfg_sync {dst_data_q dst_data_o} \
+  onx_word_sync {dst_data_q dst_data_o} \
   onx_ram_2c {rdata_q rdata_o}]
 
 if {[info exists ::env(RESULTS_DIR)]} {
@@ -167,6 +168,13 @@ set wrappers [crossing_wrappers $modules [current_design] "" ""]
 # Data pins of the registers by RTL name, without the set and reset pins that all_registers also lists.
 # Synthesis keeps each unit as a module and flattens the rest, so a unit boundary is a slash and any
 # other level a dot, and a flop's name ends in its bit and cell type.
+proc register_of {pin_name} {
+  set register [string map {/ . \\ {}} [string range $pin_name 0 [expr {[string last / $pin_name] - 1}]]]
+  regsub {\$.*$} $register {} register
+  regsub {(\[[0-9]+\])+$} $register {} register
+  return $register
+}
+
 set reset_pins [dict create]
 foreach pin [all_registers -async_pins] {
   dict set reset_pins [get_full_name $pin] 1
@@ -177,10 +185,7 @@ foreach pin [all_registers -data_pins] {
   if {[dict exists $reset_pins $name]} {
     continue
   }
-  set register [string map {/ . \\ {}} [string range $name 0 [expr {[string last / $name] - 1}]]]
-  regsub {\$.*$} $register {} register
-  regsub {(\[[0-9]+\])+$} $register {} register
-  dict lappend registers $register $pin
+  dict lappend registers [register_of $name] $pin
 }
 
 set crossing [dict create]
@@ -198,7 +203,7 @@ foreach {kind path} $wrappers {
     lappend unmatched $kind $path
   }
   foreach pin $pins {
-    dict set crossing [get_full_name $pin] 1
+    dict set crossing [get_full_name $pin] $kind
   }
 }
 
@@ -232,6 +237,51 @@ foreach kind [dict keys $crossing_registers] {
 puts "crossing wrappers: [join $summary {, }], $removed removed by synthesis,\
   [dict size $crossing] register pins bounded"
 
+# A synchronizer flop takes a flop of the source domain or a pin, with nothing between but inverters
+# and buffers. Logic in front of it can glitch, and bits decoded from one state can resolve apart. A
+# gate counts when two of its inputs are live, so the test-mode bypass of a reset synchronizer, held by
+# the case analysis above, does not.
+set driven_by_logic {}
+dict for {name kind} $crossing {
+  if {$kind ne "onx_sync"} {
+    continue
+  }
+  set pin [get_pins $name]
+  set starts [get_fanin -to $pin -flat -startpoints_only]
+  set live [dict create]
+  foreach cone_pin [get_fanin -to $pin -flat] {
+    dict set live [get_full_name $cone_pin] 1
+  }
+  set skip [list "" [get_full_name [get_cells -of_objects $pin]]]
+  foreach start $starts {
+    if {![get_property $start is_port]} {
+      lappend skip [get_full_name [get_cells -of_objects $start]]
+    }
+  }
+  set gates 0
+  foreach cell [get_fanin -to $pin -flat -only_cells] {
+    if {[lsearch -exact $skip [get_full_name $cell]] >= 0} {
+      continue
+    }
+    set inputs_live 0
+    foreach input [get_pins -of_objects $cell -filter "direction == input"] {
+      if {[dict exists $live [get_full_name $input]]} {
+        incr inputs_live
+      }
+    }
+    if {$inputs_live > 1} {
+      incr gates
+    }
+  }
+  if {[llength $starts] != 1 || $gates > 0} {
+    lappend driven_by_logic "$name ([llength $starts] sources, $gates gates)"
+  }
+}
+if {[llength $driven_by_logic] > 0} {
+  error "[llength $driven_by_logic] synchronizer flops are not driven by one flop alone:\
+    [join [lrange $driven_by_logic 0 9] {, }][expr {[llength $driven_by_logic] > 10 ? " and more" : ""}]"
+}
+
 # CLKREQ# and WAKE# are board signals asynchronous to every clock, so their path into the pin synchronizer
 # is bounded by one always-on period, the board's share included, instead of a clocked check.
 set board [get_ports -quiet {clkreq_n_i wake_n_i}]
@@ -254,6 +304,60 @@ if {[llength $board] > 0} {
   if {[llength $board_resets] > 0} {
     set_false_path -comment "asynchronous input" -from $board -to $board_resets
   }
+}
+
+# Every path from one domain into a register of another must end in a crossing wrapper or be listed
+# here, by register and with its reason, because the false paths below would hide it. At the top, an
+# input port launches in the domain of its clock.
+set crossing_listed [dict create]
+
+set capture_domain_of [dict create]
+dict for {clock domain} $clocks {
+  foreach pin [all_registers -clock $clock -data_pins] {
+    if {![dict exists $reset_pins [get_full_name $pin]]} {
+      dict set capture_domain_of [get_full_name $pin] $domain
+    }
+  }
+}
+set unbounded [dict create]
+foreach launch_domain [lsort -unique [dict values $clocks]] {
+  set starts {}
+  dict for {clock domain} $clocks {
+    if {$domain eq $launch_domain} {
+      lappend starts {*}[all_registers -clock $clock -output_pins]
+    }
+  }
+  if {$top_level && [dict exists $inputs $launch_domain]} {
+    lappend starts {*}[dict get $inputs $launch_domain]
+  }
+  if {[llength $starts] == 0} {
+    continue
+  }
+  foreach pin [get_fanout -from $starts -endpoints_only -flat] {
+    set name [get_full_name $pin]
+    if {![dict exists $capture_domain_of $name] || [dict get $capture_domain_of $name] eq $launch_domain
+        || [dict exists $crossing $name]} {
+      continue
+    }
+    set register [register_of $name]
+    set listed 0
+    dict for {pattern reason} $crossing_listed {
+      if {[string match $pattern $register]} {
+        set listed 1
+      }
+    }
+    if {!$listed} {
+      dict lappend unbounded $register "$launch_domain to [dict get $capture_domain_of $name]"
+    }
+  }
+}
+if {[dict size $unbounded] > 0} {
+  set named {}
+  dict for {register paths} $unbounded {
+    lappend named "$register ([join [lsort -unique $paths] {, }])"
+  }
+  error "[dict size $unbounded] registers take a path from another clock domain outside a crossing wrapper:\
+    [join [lrange $named 0 9] {, }][expr {[llength $named] > 10 ? " and more" : ""}]"
 }
 
 # The three clocks are unrelated, so every path from one domain to another is false except where it ends
