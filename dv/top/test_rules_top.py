@@ -23,14 +23,7 @@ FOUR_PORTS = {
 }
 
 # open design faults, each with its reason
-XFAIL = {
-    ("tb_outbound_rules", "test_contain_while_reads_wait_for_np_credits"):
-        "the tracker withdraws its non-posted request at a trigger while the outbound queue requires it to stay "
-        "until taken, so the NpHeld assertion fires",
-    ("tb_outbound_rules", "test_link_reset_in_write_traffic"):
-        "the AXI slave withdraws a posted header offered to the outbound queue at a containment, so the PHdrHeld "
-        "assertion fires",
-}
+XFAIL = {}
 
 
 @pytest.mark.parametrize("module, name", list(case_params(CASES, XFAIL)))
