@@ -60,7 +60,7 @@ one header per burst, which matters for sparse strobes: a 4 KiB burst with every
 hundreds of TLPs but needs only one header entry and 128 data words.
 
 AR and AW each pass a register slice and a three-stage decode. The first stage compares the address with
-the eight windows, whose page-granular limits and translation offsets are precomputed from the registers,
+the eight windows, whose size-aligned limits and translation offsets are precomputed from the registers,
 with the ECAM range and with the bus numbers of every port. The second picks the lowest-numbered hit or
 classifies the ECAM access and routes the request to a port, the root-bus target or the error responder.
 The third adds the 64-bit window offset. A dispatch stage then checks port readiness, space at the
@@ -68,7 +68,8 @@ destination, and a table per channel that holds the outstanding count and owning
 request whose ID is still owed by another target waits there.
 
 Reads go to a four-entry queue per port, whose splitter issues one MRRS-aligned request a cycle to the port's
-``onx_tag``. The tracker allocates a tag and reassembly space, builds the header and writes the outbound
+``onx_tag``. A configuration write to the port waits for the last request of a read in progress, so each
+read reaches the tracker whole. The tracker allocates a tag and reassembly space, builds the header and writes the outbound
 non-posted queue. Writes go to a command queue that the W stage follows in AW order. If the port is
 contained while a burst is part-way through, the remaining beats are discarded and the burst gets an error
 B, and its header is never published. R and B are merged by round-robin arbiters in which the error

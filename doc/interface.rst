@@ -323,8 +323,8 @@ Each AXI request is decoded by its start address.
    configuration access (see below).
 #. Otherwise the lowest-numbered enabled window with ``AXI_BASE <= address < AXI_BASE + 2^SIZE`` takes it.
    The PCIe address is ``PCIE_BASE + (address - AXI_BASE)`` and the request goes to the window's port with
-   the window's relaxed ordering (RO) and no snoop (NS) attributes. ``SIZE`` is at least 12 and ``AXI_BASE``
-   and ``PCIE_BASE`` are aligned to ``2^SIZE``.
+   the window's relaxed ordering (RO) and no snoop (NS) attributes. ``SIZE`` is at least 12, and the bits of
+   ``AXI_BASE`` and ``PCIE_BASE`` below ``SIZE`` are ignored, so every window is aligned to ``2^SIZE``.
 #. Otherwise the address is unmapped.
 
 A burst is decoded by its start address only, so a burst that runs past the end of its window is forwarded
@@ -800,10 +800,13 @@ Errors and containment
      - fatal
 
 Containment of a port is triggered by a fatal error, by a received ERR_FATAL or ERR_NONFATAL when enabled in
-``CONTAIN_CTRL``, by link down, by an outbound stall, by a reset of another domain, or by software. A link
-down after PME_Turn_Off still contains the port (``CONTAIN_STATUS[3]``) but logs no error. On a trigger the
+``CONTAIN_CTRL``, by link down, by an outbound stall, by a reset of another domain, or by software. The first
+link down after a PME_Turn_Off was sent through the port still contains the port (``CONTAIN_STATUS[3]``)
+but logs no error. On a trigger the
 port disables the link, stops forwarding in both directions, discards its outbound queues and replay buffer
-and every inbound posted TLP not yet issued on ``m_axi``, also one still waiting when the port is released.
+and every inbound posted TLP not yet issued on ``m_axi``. Inbound requests received before the trigger are
+discarded until the data link has been established again, however soon the port is released, and the
+non-posted ones among them get no completion.
 Bursts already issued on ``m_axi`` complete normally and their read data is dropped.
 
 Every AXI request to a contained port is answered within 2,000 host cycles of the trigger, provided the
