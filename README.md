@@ -130,10 +130,12 @@ Targets and features not met or not built:
   measurement, on a netlist with the host-clock gates and over the activity windows described above, was
   not made because no synthesis of the current default build finished, so there is no breakdown by macro
   and cell leakage, internal, switching and clock-network power either.
-- Timing after placement is known for seven of the 17 pieces of `make pnr` (1,206 to 30,733 cells after
-  synthesis, listed in the test plan): `msg`, `ord_cpl_deliver`, `fc`, `dll_rx`, `ord_rx_filter`, `pm` and
-  `ord_ob_arb` close at both corners. The other ten are not run, because routing the pieces takes far longer than the
-  layout flow's usual 30,000 cells an hour on a shared machine, and only one layout runs at a time.
+- Timing after placement is known for PIECES_CLOSED of the 17 pieces of `make pnr` (listed in the test plan with their
+  figures), which close at both corners. `err` stopped in clock tree synthesis at its only attempt, on an
+  earlier RTL (see below), and `ord_ib_dispatch`, `ord_ob_queue`, `ord_ib_queue`, `cpl`, `axi_slv` and `tag`
+  are not run, because only one layout runs at a time. The pieces laid out before the SDC gained its
+  cross-clock endpoint and synchronizer input checks (every piece but `pm`) were read again with the current
+  SDC in OpenSTA on their synthesized netlists, without error. Their timing constraints are unchanged.
 - The timing figures above predate the latest cuts. Synthesized alone with Yosys and mapped to ASAP7
   cells, `onx_port` no longer shows the outbound arbiter into the transmit credit counts of `onx_fc` or
   the inbound clearance publish above 20 levels. The receive consume and flush into `onx_fc` (22 to 23
@@ -245,3 +247,27 @@ Weaknesses found by tests, proofs or reasoning:
   rewritten. The eqy proofs of M19, M25, M28, M34 and M40 take 30 s to 10 minutes each, so `make mutants`
   does not rerun them unless `MUTANT_EQY=1`. M19, M34 and M40 were rerun on the current RTL, M25 and M28 were
   not.
+- A request accepted after a containment release waits at the outbound queue inputs until the discard of
+  what the containment left there has ended, at least 8 host cycles, a round trip through both
+  synchronizers that assumes the stated clocks. If the data link goes down again without a containment in
+  that time, the request waits until the link is back or a containment answers it, and later writes wait
+  behind a held write. A completion built after the release while that discard lasts is still discarded.
+- The outbound queue accepts a withdrawn offer on its inputs, because it does not see containment. The rule
+  that an offer is withdrawn only while the port is contained or the queue restarts is checked in the AXI
+  slave and the tracker that make the offers.
+- A retire of an inbound burst whose B arrives after a restart of the inbound queue could, by reading of
+  the host side, be counted against the restarted queue. No run reproduced it: the top-level release case
+  with writes waiting for B (`test_contain_with_writes_on_m_axi`) passes before and after this release's
+  changes, and the dispatcher's retire ring drops the B of bursts issued before a restart. No further
+  guard was added.
+- The inbound discard after a containment lasts until the data link is established again, and relies on
+  the containment lasting at least two host cycles, which two APB accesses guarantee.
+- The SDC's checks of cross-clock endpoints and synchronizer inputs run on the pieces of `make pnr` only,
+  where `pm` and `err` contain crossings. `onx_port` and the top are not a piece, and no synthesis of the
+  full build has finished, so their crossings are checked by reading the RTL. The skew test of the
+  always-on crossing (`dv/unit/pm` test_aon_crossing_skew) makes two synchronized bits resolve a cycle
+  apart, but cannot make the combinational glitch that the SDC check now excludes.
+- Two top-level cases reach their fault only with a physical-layer model set up for them: the release with
+  B owed (`test_release_while_b_owed`) needs an endpoint that repeats its InitFC every 2,000 link cycles,
+  and the read after a release (`test_read_after_release_while_discarding`) a link that trains in 24 link
+  cycles.
