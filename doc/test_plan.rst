@@ -147,6 +147,12 @@ Top-level suites
        the restart, a release while the endpoint finishes flow control initialisation first, host resets
        while a TLP crawls onto a slow PHY or at random moments of traffic, and the link down after L2/L3
        Ready, which logs no error.
+   * - ``test_rules_top``
+     - A configuration write entering between the TLPs of a multi-TLP read, window bases with bits below
+       ``SIZE`` set, received messages that the table does not name, a read after a release while the
+       outbound discard lasts, a containment while reads wait for non-posted credits, a link reset in
+       write traffic on four ports, ``STALL_LIMIT`` lowered below a head's wait, and completions with IDO
+       against IDO Completion Enable.
    * - ``test_smoke``, ``test_dma_smoke``
      - Bring-up, one MMIO read and one DMA write and read.
    * - ``test_cover`` (in ``dv/cover``)
