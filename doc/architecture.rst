@@ -40,7 +40,8 @@ Clock domains and crossings
 
 Every reset is synchronized in its own domain by ``onx_reset_sync``. Each crossing goes through a wrapper
 from ``rtl/lib``: ``onx_sync`` for levels, ``onx_pulse_sync`` for events, ``onx_cfg_sync`` for quasi-static
-configuration words and ``onx_async_fifo`` for queues. A queue and the ordering state that belongs to it
+configuration words, ``onx_word_sync`` for a word sent with an event and ``onx_async_fifo`` for queues. Every
+synchronizer takes its input straight from a flop of the source domain. A queue and the ordering state that belongs to it
 restart empty together when either side is reset, so the two halves never disagree about what is pending.
 A writer publishes a packet only when the whole packet is written, and a reader that is part-way through a
 packet when the other side resets finishes or drops it at a boundary it controls.
@@ -333,11 +334,18 @@ The outbound arbiter flushes its queues by draining every head without sending i
 ordering and stamp logic and without spending credits. It drains both on containment and whenever the data
 link is not active, so writes queued when software takes the link down (Link Disable, Secondary Bus Reset
 or a cleared ``PORT_CTRL.ENABLE``) never reach the endpoint after it comes back. Non-posted requests drained
-this way stay open in ``onx_tag`` and end by completion timeout.
+this way stay open in ``onx_tag`` and end by completion timeout. Requests accepted after a release are held
+at the queue inputs until that drain has ended, so they are neither refused nor drained with the old
+entries.
+
+A release does not end the link disable until the PHY has dropped the link, so the data link layer
+restarts only with the physical link. The inbound side discards every request taken before the trigger,
+including those still waiting for ``m_axi`` at the release, until the data link has been established
+again and the queue holds nothing from before.
 
 ``onx_err`` carries link-side events to the host without loss. Containment causes cross as sticky pending
 bits with one handshake each. Bad TLP, bad DLLP and replay counts and received error messages with their
-requester IDs cross as merged link-side counts. Full error records cross through an eight-entry FIFO fed by
+requester IDs cross as merged link-side counts, one summary word at a time through ``onx_word_sync``. Full error records cross through an eight-entry FIFO fed by
 a two-entry buffer per source, so records from the receive filter and ``onx_fc`` in one cycle are both
 kept. A record that finds its buffer full keeps its code and is logged without its header. The fatal cause
 follows ``ERR_SEVERITY`` on both sides of the crossing. Completion clearance holds 512 entries, one per
