@@ -624,8 +624,9 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
    * - ``pm``
      - ``onx_pm``
      - 2,909
-     - Routed with no DRC violation (3,494 cells in this run) and the check passes, with CLKREQ# and WAKE#
-       bounded into their synchronizer. WC setup +485.7, WC hold +26.6, BC setup +600.1, BC hold +16.7
+     - Routed with no DRC violation (3,465 cells in this run) and the check passes, with CLKREQ# and WAKE#
+       bounded into their synchronizer and every synchronizer fed from a flop. WC setup +476.8, WC hold
+       +33.4, BC setup +596.5, BC hold +13.3
    * - ``fc``
      - ``onx_fc``
      - 4,987
