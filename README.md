@@ -102,7 +102,7 @@ differs between them.
 | Response bound after a containment trigger, worst case over the containment tests | at most 2,000 host cycles | 1,067 cycles, with 896 owed R beats and 896 owed W beats (the most the block accepts). The same-ID case waits for the other target first (see Known issues) | `make test` (`dv/top` test_contain) |
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +222.5 ps (29 logic levels), +272.3 ps (28 levels), +13,789.6 ps, on an earlier netlist | `make synth sta` |
 | Cells and area of the default build | none | 997,319 cells, 170,227 µm² including the RAM macros, on an earlier netlist | `make synth` |
-| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 10 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `axi_mst` and `regs`, each in 8 to 25 minutes. `err` did not finish and the other six are not run | `make pnr` |
+| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 10 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `axi_mst` and `regs`, each in 8 to 37 minutes on a shared machine. `err` did not finish and the other six are not run | `make pnr` |
 | Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.6% of branch source lines (99.6% and 98.9% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (267 cases passed, 1 expected failure) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
