@@ -801,13 +801,14 @@ Errors and containment
 
 Containment of a port is triggered by a fatal error, by a received ERR_FATAL or ERR_NONFATAL when enabled in
 ``CONTAIN_CTRL``, by link down, by an outbound stall, by a reset of another domain, or by software. The first
-link down after a PME_Turn_Off was sent through the port still contains the port (``CONTAIN_STATUS[3]``)
-but logs no error. On a trigger the
-port disables the link, stops forwarding in both directions, discards its outbound queues and replay buffer
-and every inbound posted TLP not yet issued on ``m_axi``. Inbound requests received before the trigger are
-discarded until the data link has been established again, however soon the port is released, and the
-non-posted ones among them get no completion.
-Bursts already issued on ``m_axi`` complete normally and their read data is dropped.
+link down after a PME_Turn_Off was sent through the port still contains the port (``CONTAIN_STATUS[3]``) but
+logs no error. On a trigger the port disables the link, stops forwarding in both directions, discards its
+outbound queues and replay buffer and every inbound posted TLP not yet issued on ``m_axi``. The port may begin
+TLPs from its queues until ``phy_link_disable_o`` rises, and sends every TLP it has begun whole. Nothing
+received on the link after the trigger is forwarded, also after a release that comes before the link goes
+down. Inbound requests received before the trigger are discarded until the data link has been established
+again, however soon the port is released, and the non-posted ones among them get no completion. Bursts already
+issued on ``m_axi`` complete normally and their read data is dropped.
 
 Every AXI request to a contained port is answered within 2,000 host cycles of the trigger, provided the
 manager accepts responses and supplies W beats. A link-side trigger counts from the PHY event that causes it
@@ -1230,7 +1231,8 @@ window's port. ``WIN_CTRL`` reads back the bits as written.
      - ``LTR_STATUS``
      - RO
      - 0
-     - [15:0] snoop latency field and [31:16] no-snoop latency field of the last LTR message
+     - [15:0] snoop latency field and [31:16] no-snoop latency field of the last LTR message. Kept when
+       the link goes down; only the LTR that decides L1.2 is cleared.
    * - 0x06c
      - ``L12_RESIDENCY``
      - W1C
