@@ -336,7 +336,10 @@ link is not active, so writes queued when software takes the link down (Link Dis
 or a cleared ``PORT_CTRL.ENABLE``) never reach the endpoint after it comes back. Non-posted requests drained
 this way stay open in ``onx_tag`` and end by completion timeout. Requests accepted after a release are held
 at the queue inputs until that drain has ended, so they are neither refused nor drained with the old
-entries.
+entries. A completion is held the same way once the drain outlasts the containment and the data link
+down that caused it, because it may answer a read taken on the new link. On containment the completion
+builder drops whole every completion it planned before and starts none until they are gone, and the queue
+aborts the one it was taking, so a completion of an earlier read never reaches the new link.
 
 A release does not end the link disable until the PHY has dropped the link, so the data link layer
 restarts only with the physical link. The inbound side discards every request taken before the trigger,

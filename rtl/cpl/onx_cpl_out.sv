@@ -18,6 +18,7 @@ module onx_cpl_out
     input  logic         [ HOST_DATA_W-1:0] rdata_i,
     input  logic         [            15:0] completer_id_i,
     input  logic                            ido_enable_i,
+    input  logic                            drop_i,
     output logic         [DATA_COUNT_W-1:0] data_count_o,
     output logic         [ HDR_COUNT_W-1:0] hdr_count_o,
     output logic                            ob_cpl_hdr_valid_o,
@@ -45,6 +46,7 @@ module onx_cpl_out
   logic [ORDER_W-1:0] hdr_pushed_q, hdr_sent_q;
   logic token_q;
   logic beat_clear;
+  logic hdr_out, beat_out, hdr_drop, beat_drop, drop_beats_q;
 
   assign addr_unused = cmd_i.addr;
 
@@ -139,15 +141,29 @@ module onx_cpl_out
 
   // a header follows its last beat; the next first beat may leave with that header
   assign hdr_has_data = hdr_head.len_dw != '0;
-  assign ob_cpl_hdr_valid_o = hdr_valid && (!hdr_has_data || token_q);
-  assign hdr_fire = ob_cpl_hdr_valid_o && ob_cpl_hdr_ready_i;
+  assign hdr_out = hdr_valid && (!hdr_has_data || token_q);
+  assign ob_cpl_hdr_valid_o = hdr_out && !hdr_drop;
+  assign hdr_fire = hdr_out && (hdr_drop || ob_cpl_hdr_ready_i);
   assign ob_cpl_hdr_o = hdr_head;
 
   assign beat_clear = !data_head.beat.sop || (data_head.seq == hdr_sent_q) ||
                       (hdr_fire && (data_head.seq == hdr_sent_q + ORDER_W'(1)));
-  assign ob_cpl_data_valid_o = data_valid && beat_clear;
-  assign data_fire = ob_cpl_data_valid_o && ob_cpl_data_ready_i;
+  assign beat_out = data_valid && beat_clear;
+  assign ob_cpl_data_valid_o = beat_out && !beat_drop;
+  assign data_fire = beat_out && (beat_drop || ob_cpl_data_ready_i);
   assign ob_cpl_data_o = data_head.beat;
+
+  // a completion is dropped or sent whole, as decided at its first beat
+  assign beat_drop = data_head.beat.sop ? drop_i : drop_beats_q;
+  assign hdr_drop  = hdr_has_data ? drop_beats_q : drop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_beats_q <= 1'b0;
+    end else if (data_fire && data_head.beat.sop) begin
+      drop_beats_q <= drop_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,8 +187,11 @@ module onx_cpl_out
               data_push |-> (data_in.beat.dws != '0 && data_in.beat.dws <= HOST_DWS_W'(HOST_DWS)))
   `ONX_ASSERT(HdrWithEop, clk_i, rst_ni,
               (hdr_push && cmd_i.hdr.len_dw != '0) |-> (data_push && cmd_i.eop))
-  `ONX_ASSERT_STABLE(HdrHeld, clk_i, rst_ni, ob_cpl_hdr_valid_o, ob_cpl_hdr_ready_i, ob_cpl_hdr_o)
-  `ONX_ASSERT_STABLE(DataHeld, clk_i, rst_ni, ob_cpl_data_valid_o, ob_cpl_data_ready_i,
-                     ob_cpl_data_o)
+  `ONX_ASSERT(HdrHeld, clk_i, rst_ni,
+              (ob_cpl_hdr_valid_o && !ob_cpl_hdr_ready_i) |=>
+              (ob_cpl_hdr_valid_o && $stable(ob_cpl_hdr_o)) || hdr_drop)
+  `ONX_ASSERT(DataHeld, clk_i, rst_ni,
+              (ob_cpl_data_valid_o && !ob_cpl_data_ready_i) |=>
+              (ob_cpl_data_valid_o && $stable(ob_cpl_data_o)) || beat_drop)
 
 endmodule

@@ -123,6 +123,12 @@ module onx_cpl_port
   logic [COUNT_W-1:0] held_q, held_d, stale_q, stale_d;
   logic retire_any;
 
+  // Completions planned before a flush are dropped whole at the output, and none is started after
+  // it until they are all gone, so a completion of an earlier read never follows a later one out.
+  logic purge_q, purge, planned_none;
+
+  assign purge = flush_i || purge_q;
+
   // planner state
   logic cur_valid_q, cur_valid_d, fresh_q, fresh_d;
   dma_rd_burst_t cur_q, cur_d;
@@ -277,7 +283,7 @@ module onx_cpl_port
       if (cur_q.last) begin
         abort_d = 1'b0;
       end
-    end else if (cur_ready && !open_q && cur_err && !(ur_work && ur_turn_q)) begin
+    end else if (cur_ready && !open_q && cur_err && !purge_q && !(ur_work && ur_turn_q)) begin
       if (credit) begin
         cmd_valid_d = 1'b1;
         cmd_d.hdr_valid = 1'b1;
@@ -286,7 +292,7 @@ module onx_cpl_port
         abort_d = !cur_q.last;
         ur_turn_d = 1'b1;
       end
-    end else if (cur_ready && (open_q || !(ur_work && ur_turn_q))) begin
+    end else if (cur_ready && (open_q || (!purge_q && !(ur_work && ur_turn_q)))) begin
       if (credit) begin
         cmd_valid_d = 1'b1;
         cmd_d.read = 1'b1;
@@ -312,7 +318,7 @@ module onx_cpl_port
           ur_turn_d = 1'b1;
         end
       end
-    end else if (ur_work) begin
+    end else if (ur_work && (flush_i || !purge_q)) begin
       if (flush_i) begin
         ur_pop = 1'b1;
       end else if (credit) begin
@@ -399,6 +405,17 @@ module onx_cpl_port
     end
   end
 
+  assign planned_none = !open_q && !tail_q && !cmd_valid_q && !cmd2_valid_q && data_count == '0 &&
+                        hdr_count == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      purge_q <= 1'b0;
+    end else begin
+      purge_q <= flush_i || (purge_q && !planned_none);
+    end
+  end
+
   // completion buffer of this port
   logic [HOST_DATA_W-1:0] rdata;
 
@@ -430,6 +447,7 @@ module onx_cpl_port
       .rdata_i            (rdata),
       .completer_id_i     (completer_id_i),
       .ido_enable_i       (ido_enable_i),
+      .drop_i             (purge),
       .data_count_o       (data_count),
       .hdr_count_o        (hdr_count),
       .ob_cpl_hdr_valid_o (ob_cpl_hdr_valid_o),
@@ -454,6 +472,8 @@ module onx_cpl_port
   `ONX_ASSERT(ShiftOnlyAtStart, clk_i, rst_ni,
               (cur_ready && !open_q && !(cur_q.first && fresh_q)) |-> ptr_q[2:0] == '0)
   `ONX_ASSERT(RemInBurst, clk_i, rst_ni, cur_valid_q |-> rem_q != '0)
+  `ONX_ASSERT(NoStartWhilePurged, clk_i, rst_ni,
+              (purge_q && cmd_valid_d && cmd_d.hdr_valid) |-> (open_q || tail_q || flush_i))
   `ONX_ASSERT(HeldBounded, clk_i, rst_ni, 32'(held_q) <= SLOTS && stale_q <= held_q)
   `ONX_ASSERT(HeldMatches, clk_i, rst_ni, 32'(held_q) == 32'(order_count) + 32'(cur_valid_q))
   `ONX_ASSERT_KNOWN(HdrValidKnown, clk_i, rst_ni, ob_cpl_hdr_valid_o)

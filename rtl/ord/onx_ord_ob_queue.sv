@@ -31,6 +31,8 @@ module onx_ord_ob_queue
     input  logic                         ob_cpl_data_valid_i,
     output logic                         ob_cpl_data_ready_o,
     input  host_beat_t                   ob_cpl_data_i,
+    input  logic                         ob_cpl_flush_i,
+    input  logic                         ob_cpl_hold_i,
     output logic                         ob_restart_o,
     // link side
     input  logic                         link_clk_i,
@@ -114,6 +116,7 @@ module onx_ord_ob_queue
   logic [8:0] cpl_beats_q;
   logic [LEN_W-1:0] cpl_expect;
   logic cpl_data_fire, cpl_hdr_fire, cpl_match, cpl_push, cpl_publish, cpl_abort;
+  logic cpl_cut, cpl_drop_q, cpl_dropping, cpl_skip_beat, cpl_held_beat, cpl_held_hdr;
   logic np_fire;
 
   assign host_restart = p_data_peer_rst || p_strb_peer_rst || p_hdr_peer_rst || np_peer_rst ||
@@ -234,33 +237,50 @@ module onx_ord_ob_queue
 
   // completion data is held back the same way
   assign cpl_expect = LEN_W'((32'(ob_cpl_hdr_i.len_dw) + 32'd7) >> 3);
-  assign ob_cpl_data_ready_o = !host_restart && cpl_data_w_ready;
-  assign ob_cpl_hdr_ready_o = !host_restart && cpl_hdr_w_ready && cpl_data_w_ready;
-  assign cpl_data_fire = ob_cpl_data_valid_i && ob_cpl_data_ready_o;
-  assign cpl_hdr_fire = ob_cpl_hdr_valid_i && ob_cpl_hdr_ready_o;
+
+  // A flush cuts the completion being handed over: its written beats are aborted and the rest of
+  // it, up to and including its header, is taken and dropped. The producer drops whole completions
+  // of its own, so only the one it had started can still arrive.
+  assign cpl_cut = ob_cpl_flush_i && cpl_hold_valid_q && !cpl_drop_q;
+  assign cpl_dropping = cpl_drop_q || cpl_cut;
+  assign cpl_skip_beat = cpl_dropping && !ob_cpl_data_i.sop;
+
+  // While the link side still discards what a release left behind, a completion that has not
+  // started waits, so that the discard cannot take it. One already started is let through.
+  assign cpl_held_beat = ob_cpl_hold_i && ob_cpl_data_i.sop;
+  assign cpl_held_hdr = ob_cpl_hold_i && (ob_cpl_hdr_i.len_dw == '0);
+
+  assign ob_cpl_data_ready_o = !host_restart && (cpl_skip_beat || (cpl_data_w_ready && !cpl_held_beat));
+  assign ob_cpl_hdr_ready_o = !host_restart &&
+                              (cpl_dropping || (cpl_hdr_w_ready && cpl_data_w_ready && !cpl_held_hdr));
+  assign cpl_data_fire = ob_cpl_data_valid_i && ob_cpl_data_ready_o && !cpl_skip_beat;
+  assign cpl_hdr_fire = ob_cpl_hdr_valid_i && ob_cpl_hdr_ready_o && !cpl_dropping;
   assign cpl_match = 32'(cpl_beats_q) == 32'(cpl_expect);
   assign cpl_publish = cpl_hdr_fire && cpl_match;
-  assign cpl_abort = cpl_hdr_fire && !cpl_match && cpl_beats_q != '0;
-  assign cpl_push = cpl_hold_valid_q && ((cpl_data_fire && !cpl_abort) || cpl_publish);
+  assign cpl_abort = (cpl_hdr_fire && !cpl_match && cpl_beats_q != '0) || cpl_cut;
+  assign cpl_push = cpl_hold_valid_q && !cpl_cut && ((cpl_data_fire && !cpl_abort) || cpl_publish);
 
   always_ff @(posedge aclk_i or negedge aresetn_i) begin
     if (!aresetn_i) begin
       cpl_hold_valid_q <= 1'b0;
       cpl_beats_q      <= '0;
+      cpl_drop_q       <= 1'b0;
     end else if (host_restart) begin
       cpl_hold_valid_q <= 1'b0;
       cpl_beats_q      <= '0;
+      cpl_drop_q       <= 1'b0;
     end else begin
       if (cpl_data_fire) begin
         cpl_hold_valid_q <= 1'b1;
-      end else if (cpl_hdr_fire) begin
+      end else if (cpl_hdr_fire || cpl_cut) begin
         cpl_hold_valid_q <= 1'b0;
       end
-      if (cpl_hdr_fire) begin
+      if (cpl_hdr_fire || cpl_cut) begin
         cpl_beats_q <= {8'b0, cpl_data_fire};
       end else if (cpl_data_fire) begin
         cpl_beats_q <= cpl_beats_q + 9'd1;
       end
+      cpl_drop_q <= cpl_dropping && !ob_cpl_hdr_valid_i;
     end
   end
 
@@ -487,17 +507,19 @@ module onx_ord_ob_queue
                        cpl_data_rpeer;
 
   // host side
-  // A containment of the port withdraws a posted or non-posted offer, and a cancelled posted burst
-  // replaces its header. Only the producers see the containment, so they check that an offer is
-  // otherwise held until taken. Here a withdrawal is allowed, but a held offer must not change.
+  // A containment of the port withdraws a posted, non-posted or completion offer, and a cancelled
+  // posted burst replaces its header. Only the producers see the containment, so they check that an
+  // offer is otherwise held until taken. Here a withdrawal is allowed, but a held offer must not
+  // change.
   `ONX_ASSERT(PDataHeld, aclk_i, aresetn_i,
               ob_p_data_valid_i && !ob_p_data_ready_o |=> !ob_p_data_valid_i || $stable(ob_p_data_i))
   `ONX_ASSERT(NpHeld, aclk_i, aresetn_i,
               ob_np_valid_i && !ob_np_ready_o |=> !ob_np_valid_i || $stable(ob_np_i))
-  `ONX_ASSERT_STABLE(CplHdrHeld, aclk_i, aresetn_i, ob_cpl_hdr_valid_i, ob_cpl_hdr_ready_o,
-                     ob_cpl_hdr_i)
-  `ONX_ASSERT_STABLE(CplDataHeld, aclk_i, aresetn_i, ob_cpl_data_valid_i, ob_cpl_data_ready_o,
-                     ob_cpl_data_i)
+  `ONX_ASSERT(CplHdrHeld, aclk_i, aresetn_i,
+              ob_cpl_hdr_valid_i && !ob_cpl_hdr_ready_o |=> !ob_cpl_hdr_valid_i || $stable(ob_cpl_hdr_i))
+  `ONX_ASSERT(CplDataHeld, aclk_i, aresetn_i,
+              ob_cpl_data_valid_i && !ob_cpl_data_ready_o |=>
+              !ob_cpl_data_valid_i || $stable(ob_cpl_data_i))
   `ONX_ASSERT(BurstHasWords, aclk_i, aresetn_i, ob_p_hdr_valid_i |-> ob_p_hdr_i.words != '0)
   `ONX_ASSERT(BurstFitsQueue, aclk_i, aresetn_i,
               ob_p_hdr_valid_i |-> 32'(ob_p_hdr_i.words) <= P_WORDS)
@@ -510,6 +532,10 @@ module onx_ord_ob_queue
   `ONX_ASSERT(CplPushAccepted, aclk_i, aresetn_i, cpl_push |-> cpl_data_w_ready)
   `ONX_ASSERT(CplPublishHasWord, aclk_i, aresetn_i,
               (cpl_publish && cpl_expect != '0) |-> cpl_hold_valid_q)
+  `ONX_ASSERT(CplCutHasData, aclk_i, aresetn_i,
+              (cpl_drop_q && ob_cpl_hdr_valid_i) |-> ob_cpl_hdr_i.len_dw != '0)
+  `ONX_ASSERT(CplCutNoStart, aclk_i, aresetn_i,
+              (cpl_drop_q && ob_cpl_data_valid_i && ob_cpl_data_i.sop) |-> ob_cpl_hdr_valid_i)
   `ONX_ASSERT(CplSingleClass, aclk_i, aresetn_i,
               ob_cpl_hdr_valid_i |-> ob_cpl_hdr_i.cls == CLASS_CPL)
 

@@ -232,6 +232,7 @@ module onx_port
   port_link_cfg_t link_cfg;
   port_status_t status_host;
   logic ob_discard_host;
+  logic cpl_hold_host;
   logic pm_host_active;
   logic tag_idle;
   logic pm_tag_wake;
@@ -388,6 +389,7 @@ module onx_port
       .ob_cpl_data_valid_i(ob_cpl_data_valid_i),
       .ob_cpl_data_ready_o(ob_cpl_data_ready_o),
       .ob_cpl_data_i(ob_cpl_data_i),
+      .cpl_hold_i(cpl_hold_host),
       .l_restart_o(ob_restart_link),
       .l_p_count_o(ob_p_count_link),
       .l_burst_valid_o(burst_valid),
@@ -541,6 +543,7 @@ module onx_port
       .ib_idle_o(ib_idle),
       .host_status_o(status_host),
       .host_discard_o(ob_discard_host),
+      .host_cpl_hold_o(cpl_hold_host),
       .pm_tx_block_i(pm_tx_block),
       .pm_dll_block_i(pm_dll_block),
       .pm_ack_drop_i(pm_ack_drop),

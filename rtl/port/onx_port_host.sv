@@ -55,6 +55,7 @@ module onx_port_host
     input logic ob_cpl_data_valid_i,
     output logic ob_cpl_data_ready_o,
     input host_beat_t ob_cpl_data_i,
+    input logic cpl_hold_i,
 
     // outbound queue, link side
     output logic l_restart_o,
@@ -299,6 +300,8 @@ module onx_port_host
       .ob_cpl_data_valid_i(ob_cpl_data_valid_i),
       .ob_cpl_data_ready_o(ob_cpl_data_ready_o),
       .ob_cpl_data_i(ob_cpl_data_i),
+      .ob_cpl_flush_i(contained_i || ib_discard_i),
+      .ob_cpl_hold_i(cpl_hold_i),
       .ob_restart_o(ob_restart_o),
       .link_clk_i(link_clk_i),
       .link_rst_ni(link_rst_ni),

@@ -79,6 +79,7 @@ module onx_port_link
     // link status and outbound discard, host domain
     output port_status_t host_status_o,
     output logic host_discard_o,
+    output logic host_cpl_hold_o,
 
     // power management
     input logic pm_tx_block_i,
@@ -635,14 +636,19 @@ module onx_port_link
 
   assign host_status_o = port_status_t'(status_host);
 
-  // the discard is a decode, so it crosses from a flop of the free-running clock
-  logic discard_q;
+  // The discard is a decode, so it crosses from a flop of the free-running clock. The part of it
+  // that outlasts the flush holds completions on the host side. A read taken once the data link is
+  // active crosses the inbound queue, the same synchronizer depth, before its completion can be
+  // built, so the hold is seen on the host side before any completion of such a read.
+  logic discard_q, cpl_hold_q;
 
   always_ff @(posedge link_clk_i or negedge link_rst_ni) begin
     if (!link_rst_ni) begin
-      discard_q <= 1'b1;
+      discard_q  <= 1'b1;
+      cpl_hold_q <= 1'b0;
     end else begin
-      discard_q <= discard;
+      discard_q  <= discard;
+      cpl_hold_q <= discard && !ob_flush;
     end
   end
 
@@ -651,6 +657,13 @@ module onx_port_link
       .rst_ni(aresetn_i),
       .d_i(discard_q),
       .q_o(host_discard_o)
+  );
+
+  onx_sync u_cpl_hold_sync (
+      .clk_i(aclk_i),
+      .rst_ni(aresetn_i),
+      .d_i(cpl_hold_q),
+      .q_o(host_cpl_hold_o)
   );
 
   // link control

@@ -72,7 +72,7 @@ class OutboundEnv:
         d.link_rst_n.value = 0
         for name in ("p_data_valid", "p_hdr_valid", "np_valid", "cpl_hdr_valid", "cpl_data_valid",
                      "tx_block", "contain", "tl_tx_ready", "tx_hdr_avail", "tx_data_avail",
-                     "stall_limit"):
+                     "stall_limit", "cpl_flush"):
             getattr(d, name).value = 0
         d.mps.value = {128: 0, 256: 1, 512: 2}[self.mps]
         d.root_port_id.value = ROOT_ID
@@ -785,6 +785,83 @@ async def test_contain_released_early(dut):
     random_mix(env, 30, 15, 15)
     await env.drain()
     env.check_commits()
+
+@cocotb.test()
+async def test_completion_after_release(dut):
+    """Completions handed over while the discard still drains what a short containment left are
+    held until it ends, then sent whole and in order; nothing queued before the trigger is sent."""
+    env = OutboundEnv(dut, make_rng("cpl_release"), mps=256)
+    await env.start()
+    withhold(env, P)
+    for _ in range(6):
+        env.add_burst(dense=True, words=8)
+    await wait_for(env, lambda: not env.backlog[P] and env.current[P] is None, what="queued")
+    await link_cycles(env, 100)
+    before = (len(env.commits), sum(env.emitted.values()))
+    dut.contain.value = 1
+    await link_cycles(env, 3)
+    dut.contain.value = 0
+    env.pending = {P: [], NP: [], CPL: []}
+    release(env, P)
+    await ClockCycles(dut.aclk, 8)
+    await ReadOnly()
+    assert int(dut.discard.value), "the discard ended before the completions were offered"
+    await RisingEdge(dut.aclk)
+    env.lenient_before = env.link_cycle
+    env.commits, env.tlp_classes = [], []
+    cpls = [env.add_cpl(ro=False, dws=16), env.add_cpl(ro=False, dws=0), env.add_cpl(ro=True, dws=5)]
+    await wait_for(env, lambda: not int(dut.discard.value), what="end of the discard")
+    assert sum(env.emitted.values()) == before[1], "sent before the discard ended"
+    await wait_for(env, lambda: all(c.emitted == 1 for c in cpls), limit=3000,
+                   what="completions handed over after the release")
+    random_mix(env, 10, 5, 10)
+    await env.drain()
+    env.check_commits()
+
+
+async def hand_cpl_beat(env, data, sop, eop):
+    d = env.dut
+    d.cpl_data_valid.value = 1
+    d.cpl_data_sop.value = int(sop)
+    d.cpl_data_eop.value = int(eop)
+    d.cpl_data_dws.value = 8
+    d.cpl_data_data.value = data
+    await env._handshake("cpl_data_valid")
+    d.cpl_data_valid.value = 0
+
+
+@cocotb.test()
+async def test_completion_cut_by_flush(dut):
+    """A flush while a completion is being handed over drops all of it, including the beats and the
+    header that arrive after the flush has ended; the completions after it are sent intact."""
+    env = OutboundEnv(dut, make_rng("cpl_cut"), mps=512)
+    env.gap_prob = 0.0
+    await env.start()
+    for cut_at in (1, 3):
+        await ClockCycles(dut.aclk, 4)
+        cut = env.add_cpl(ro=False, dws=32)
+        env.backlog[CPL].pop()
+        cut.expected = []
+        env.current[CPL] = cut
+        for beat in range(4):
+            if beat == cut_at:
+                dut.cpl_flush.value = 1
+            await hand_cpl_beat(env, env.rng.getrandbits(256), beat == 0, beat == 3)
+            dut.cpl_flush.value = 0
+        dut.cpl_hdr_valid.value = 1
+        dut.cpl_hdr.value = hdr_value(cut.tlp)
+        dut.cpl_len.value = 32
+        await env._handshake("cpl_hdr_valid")
+        dut.cpl_hdr_valid.value = 0
+        env.current[CPL] = None
+        later = [env.add_cpl(ro=False, dws=n) for n in (32, 0, 9)]
+        await wait_for(env, lambda: all(c.emitted == 1 for c in later), limit=3000,
+                       what="completions after the cut one")
+    await link_cycles(env, 200)
+    random_mix(env, 10, 5, 10)
+    await env.drain()
+    env.check_commits()
+
 
 async def reset_one_side(dut, host):
     env = OutboundEnv(dut, make_rng("reset_host" if host else "reset_link"), mps=256)

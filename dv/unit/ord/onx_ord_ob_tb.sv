@@ -43,6 +43,7 @@ module onx_ord_ob_tb
     input  logic         cpl_data_eop,
     input  logic [  3:0] cpl_data_dws,
     input  logic [255:0] cpl_data_data,
+    input  logic         cpl_flush,
     output logic         ob_restart,
     // link
     input  logic [  2:0] mps,
@@ -114,6 +115,26 @@ module onx_ord_ob_tb
   logic [2:0][FC_DATA_W-1:0] data_avail;
   credit_class_e commit_cls;
 
+  // the part of the discard that outlasts the flush, registered and synchronized as the port does
+  logic cpl_hold_link_q;
+  logic [1:0] cpl_hold_host_q;
+
+  always_ff @(posedge link_clk_gated or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      cpl_hold_link_q <= 1'b0;
+    end else begin
+      cpl_hold_link_q <= discard && !contain;
+    end
+  end
+
+  always_ff @(posedge aclk_gated or negedge aresetn) begin
+    if (!aresetn) begin
+      cpl_hold_host_q <= '0;
+    end else begin
+      cpl_hold_host_q <= {cpl_hold_host_q[0], cpl_hold_link_q};
+    end
+  end
+
   onx_ord_ob_queue #(
       .P_WORDS   (P_WORDS),
       .P_BURSTS  (P_BURSTS),
@@ -142,6 +163,8 @@ module onx_ord_ob_tb
       .ob_cpl_data_valid_i(cpl_data_valid),
       .ob_cpl_data_ready_o(cpl_data_ready),
       .ob_cpl_data_i      (cpl_beat),
+      .ob_cpl_flush_i     (cpl_flush),
+      .ob_cpl_hold_i      (cpl_hold_host_q[1]),
       .ob_restart_o       (ob_restart),
       .link_clk_i         (link_clk_gated),
       .link_rst_ni        (link_rst_n),
