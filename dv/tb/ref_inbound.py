@@ -569,7 +569,7 @@ class InboundChecker:
                 check = ReadCheck(entry, tlp, action)
                 reads.append(check)
                 if action == "read":
-                    self._match_read(port, check, read_bursts, posted)
+                    self._match_read(port, check, read_bursts, posted, cut)
                 self._check_completions(port, check, completions, posted, cut)
             elif action == "message":
                 message = decode_message(tlp)
@@ -683,7 +683,7 @@ class InboundChecker:
 
     # reads
 
-    def _match_read(self, port, check, read_bursts, posted):
+    def _match_read(self, port, check, read_bursts, posted, cut=False):
         entry = check.entry
         tlp = check.tlp
         remaining = dword_words(tlp)
@@ -692,6 +692,10 @@ class InboundChecker:
             burst = next((b for b in read_bursts if not b.used and b.ar.addr == word and b.ar.time >= entry.t_last
                           and all(w in remaining for w in b.words)), None)
             if burst is None:
+                # a read received before a containment is discarded, whole or after some of its bursts
+                if cut:
+                    self.stats["reads_cut"] += 1
+                    return
                 self._error(f"port {port} MRd {tlp.address:#x} tag {tlp.tag:#x} received at {entry.t_last:.1f} ns:"
                             f" no AR at {word:#x} with a read ID of the port")
                 return

@@ -14,6 +14,8 @@ CASES = {
                            "test_quick_release_discards_waiting_writes", "test_release_while_b_owed"],
     "tb_link_events": ["test_host_reset_during_slow_tlp", "test_host_reset_mid_traffic",
                        "test_turn_off_link_down"],
+    "tb_release_completions": ["test_read_as_data_link_returns", "test_read_after_release_with_traffic",
+                               "test_read_after_link_restart"],
 }
 
 # open design faults, each with its reason
