@@ -319,6 +319,24 @@ dict for {clock domain} $clocks {
     }
   }
 }
+
+# A two-clock RAM macro counts as a register of its read clock alone, which has the clock-to-output arcs,
+# so its write pins (w*) take the domain of the clock on its wclk pin instead.
+set macro_write_pins [dict create]
+foreach macro [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*"] {
+  set write_clock [get_pins -of_objects $macro -filter "lib_pin_name == wclk"]
+  set write_domain {}
+  foreach clock [get_property $write_clock clocks] {
+    set write_domain [dict get $clocks [get_name $clock]]
+  }
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    set name [get_full_name $pin]
+    if {[dict exists $capture_domain_of $name] && [string match w* [get_property $pin lib_pin_name]]} {
+      dict set capture_domain_of $name $write_domain
+      dict lappend macro_write_pins $write_domain $pin
+    }
+  }
+}
 set unbounded [dict create]
 foreach launch_domain [lsort -unique [dict values $clocks]] {
   set starts {}
@@ -368,8 +386,16 @@ dict for {capture capture_domain} $clocks {
   set capture_period [dict get $periods $capture_domain]
   set ends {}
   set others {}
-  foreach pin [all_registers -clock $capture -data_pins] {
-    if {[dict exists $crossing [get_full_name $pin]]} {
+  set pins [all_registers -clock $capture -data_pins]
+  if {[dict exists $macro_write_pins $capture_domain]} {
+    lappend pins {*}[dict get $macro_write_pins $capture_domain]
+  }
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    if {[dict exists $capture_domain_of $name] && [dict get $capture_domain_of $name] ne $capture_domain} {
+      continue
+    }
+    if {[dict exists $crossing $name]} {
       lappend ends $pin
     } else {
       lappend others $pin
