@@ -44,6 +44,8 @@ class WriteRecord:
         self.out_beat = 0
         self.err = False
         self.issued = 0
+        self.beats_left = 0
+        self.taken_cycle = None
 
 
 class Port:
@@ -62,6 +64,8 @@ class Port:
         self.cur_rd = None
         self.cur_ur = None
         self.idle = 0.0
+        self.beat_gap = 0
+        self.gap_left = 0
         self.strict = 0
         self.flush = 0
         self.mps = 512
@@ -113,6 +117,9 @@ class Port:
             beats.append(dict(sop=int(k == 0), eop=int(k == in_beats - 1), dws=dws, data=data, abort=0))
         # output beat j joins input beats j-1 and j, so the abort empties every beat from its own on
         record = WriteRecord(req, payload, abort_beat)
+        record.beats_left = len(beats)
+        for beat in beats:
+            beat["record"] = record
         self.wr_reqs.append(req)
         self.wr_beats.extend(beats)
         self.writes.append(record)
@@ -145,7 +152,9 @@ class Port:
         gap = self.rng.random() < self.idle
         if self.cur_wr is None and self.wr_reqs and not gap:
             self.cur_wr = self.wr_reqs.popleft()
-        if self.cur_beat is None and self.wr_beats and not gap:
+        if self.gap_left:
+            self.gap_left -= 1
+        elif self.cur_beat is None and self.wr_beats and not gap:
             self.cur_beat = self.wr_beats.popleft()
         if self.cur_rd is None and self.rd_reqs and not gap:
             self.cur_rd = self.rd_reqs.popleft()
@@ -248,9 +257,20 @@ class Port:
             self.lost_reads.add(exp[3])
         assert cache == (0 if exp[2] else 3), cache
 
+    def beat_taken(self):
+        record = self.cur_beat["record"]
+        record.beats_left -= 1
+        if record.beats_left == 0:
+            record.taken_cycle = self.env.cycle
+        self.cur_beat = None
+        self.gap_left = self.beat_gap
+
     def wr_done(self, err):
         assert self.done_queue, f"port {self.p}: wr_done with no write pending"
         record = self.done_queue.popleft()
+        # the dispatcher retires the write on this pulse, so its whole payload must have been taken before
+        assert record.taken_cycle is not None and record.taken_cycle < self.env.cycle, \
+            f"port {self.p}: wr_done for {hex(record.req['addr'])} with {record.beats_left} payload beats not taken"
         assert err == int(record.err), f"port {self.p}: wr_err {err}, expected {record.err}"
         self.writes_done += 1
         self.write_errors += err
@@ -488,7 +508,7 @@ class Env:
             if port.cur_wr is not None and (o["wr_req_ready_o"] >> p) & 1:
                 port.cur_wr = None
             if port.cur_beat is not None and (o["wr_data_ready_o"] >> p) & 1:
-                port.cur_beat = None
+                port.beat_taken()
             if port.cur_rd is not None and (o["rd_req_ready_o"] >> p) & 1:
                 port.cur_rd = None
             if port.cur_ur is not None and (o["ur_req_ready_o"] >> p) & 1:

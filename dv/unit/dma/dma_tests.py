@@ -308,3 +308,44 @@ async def test_ido_cpl_enable(dut):
                 else:
                     port.ur(IB_FLUSH, READ_REGION + 4 * rng.randrange(1000), 1, 0, 0, ido=1)
         await env.drain()
+
+
+@cocotb.test()
+async def test_flush_drop_waits_for_payload(dut):
+    """A burst dropped by a flush completes only after its payload has been taken, behind issued writes."""
+    rng = random.Random(SEED + 9)
+    env = await setup(dut, SEED + 9)
+    env.slave.aw_ready_p = 1.0
+    env.slave.w_ready_p = 1.0
+    env.slave.b_latency = (30, 30)
+    port = env.ports[0]
+    base = WRITE_REGION + 4096 * rng.randrange(32)
+    for offset, length in ((0x000, 256), (0x200, 256), (0x400, 256), (0x1000, 400)):
+        port.write(base + offset, length // 4)
+    taken = [0]
+
+    # Flush two cycles after the take of the third request, the cycle its burst first asks for AW, while
+    # the second write's payload is still coming in. The queue then delivers the rest slowly.
+    def flush_at_third(o, i):
+        if taken[0] == 3 and not port.flush:
+            port.start_flush()
+            port.beat_gap = 6
+        if (i["wr_req_valid_i"] & 1) and (o["wr_req_ready_o"] & 1):
+            taken[0] += 1
+    env.hooks.append(flush_at_third)
+    for _ in range(2000):
+        await env.cycles(1)
+        if port.idle_now() and not port.done_queue:
+            break
+    assert port.writes_done == 4, port.writes_done
+    assert env.slave.aw_count == 2, "a write taken during the flush reached AW"
+    await env.cycles(50)
+    env.hooks.remove(flush_at_third)
+    port.end_flush()
+    port.beat_gap = 0
+
+    # the port writes normally afterwards
+    for _ in range(4):
+        random_write(port, rng)
+    await env.drain()
+    assert port.writes_done == 8

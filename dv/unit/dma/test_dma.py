@@ -19,7 +19,8 @@ SOURCES = ([sim.RTL / "onx_pkg.sv", sim.RTL / "lib" / "onx_ram_1r1w.sv", sim.RTL
 BUILDS = {
     "default": ["test_reads_mps", "test_rcb_split_out_of_order", "test_writes", "test_strict",
                 "test_abort_pads_burst", "test_flush", "test_stalled_port", "test_throughput",
-                "test_ur_flush_and_read_errors", "test_ido_cpl_enable"],
+                "test_ur_flush_and_read_errors", "test_ido_cpl_enable",
+                "test_flush_drop_waits_for_payload"],
 }
 
 
