@@ -67,8 +67,13 @@ module onx_axi_mst_wr
   dma_wr_fill_t burst_in, burst_head;
   logic retire_ready, retire_valid, retire_pop;
   retire_t retire_in, retire_head;
-  logic [$clog2(AHEAD+1)-1:0] burst_count_unused;
-  logic [$clog2(RETIRE_DEPTH+1)-1:0] retire_count_unused;
+  logic [$clog2(AHEAD+1)-1:0] burst_count;
+  logic [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
+
+  // bursts whose payload is consumed and that have not retired
+  logic payload_taken_q;
+  logic [OUT_W-1:0] consumed_q;
+  logic consumed;
 
   logic [OUT_W-1:0] outstanding_q;
   logic err_q, b_fire, done_d, err_d;
@@ -178,7 +183,7 @@ module onx_axi_mst_wr
       .out_valid_o(burst_valid),
       .out_ready_i(burst_pop),
       .out_data_o (burst_head),
-      .count_o    (burst_count_unused)
+      .count_o    (burst_count)
   );
 
   onx_axi_mst_wdata u_wdata (
@@ -212,13 +217,28 @@ module onx_axi_mst_wr
       .out_valid_o(retire_valid),
       .out_ready_i(retire_pop),
       .out_data_o (retire_head),
-      .count_o    (retire_count_unused)
+      .count_o    (retire_count)
   );
 
+  // A burst retires only after the data aligner has consumed its payload, dropped or not. The done
+  // pulse retires the tlp in the dispatcher, and a retire ahead of the queue's read of the payload
+  // returns its header credit early. B follows wlast, so a legal slave's B is never held here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_taken_q <= 1'b0;
+      consumed_q      <= '0;
+    end else begin
+      payload_taken_q <= burst_pop;
+      consumed_q      <= consumed_q + OUT_W'(payload_taken_q) - OUT_W'(retire_pop);
+    end
+  end
+
+  assign consumed = consumed_q != '0;
+
   // a dropped head retires on its own, so b waits for it
-  assign b_ready_o = retire_valid && !retire_head.dropped;
+  assign b_ready_o = retire_valid && !retire_head.dropped && consumed;
   assign b_fire = b_valid_i && b_ready_o;
-  assign retire_pop = retire_valid && (retire_head.dropped || b_fire);
+  assign retire_pop = retire_valid && consumed && (retire_head.dropped || b_fire);
   assign done_d = retire_pop && retire_head.last;
   assign err_d = err_q || (b_fire && b_resp_i != AXI_OKAY);
 
@@ -255,5 +275,10 @@ module onx_axi_mst_wr
   `ONX_ASSERT(OutstandingBounded, clk_i, rst_ni, 32'(outstanding_q) <= RETIRE_DEPTH)
   `ONX_ASSERT(StrictAfterB, clk_i, rst_ni,
               (aw_grant_i && strict_i && cand_q.first) |-> outstanding_q == '0)
+  `ONX_ASSERT(RetireAfterPayload, clk_i, rst_ni,
+              retire_pop |-> (32'(retire_count) > 32'(burst_count)))
+  `ONX_ASSERT(ConsumedMatchesQueues, clk_i, rst_ni,
+              32'(consumed_q) + 32'(payload_taken_q) + 32'(burst_count) == 32'(retire_count))
+  `ONX_ASSERT(BAfterPayload, clk_i, rst_ni, (b_valid_i && retire_valid) |-> consumed)
 
 endmodule
