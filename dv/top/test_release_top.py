@@ -16,6 +16,8 @@ CASES = {
                        "test_turn_off_link_down"],
     "tb_release_completions": ["test_read_as_data_link_returns", "test_read_after_release_with_traffic",
                                "test_read_after_link_restart"],
+    "tb_contain_retire": ["test_trigger_while_payload_handed_over",
+                          "test_trigger_while_payload_handed_over_late_release"],
 }
 
 # open design faults, each with its reason
