@@ -78,8 +78,10 @@ Unit suites
      - InitFC and UpdateFC, transmit gating, credits returned equal to credits consumed, protocol errors and
        the refund of a nullified TLP's credits.
    * - ``ord_ob``, ``ord_ib``
-     - Outbound split, stamps and arbitration with credits withheld, the stall timer and containment;
-       receive classification, overflow, inbound ordering, and each domain reset with a packet cut.
+     - Outbound split, stamps and arbitration with credits withheld, the stall timer and containment,
+       completions offered while the outbound discard outlasts its cause and a completion cut by a flush;
+       receive classification, overflow, inbound ordering, each domain reset with a packet cut, and a
+       second containment while the link is still down from the first.
    * - ``tag``
      - The tracker at 32 and 256 tags: random traffic at each tag width, width changes, timeouts and the
        race of a completion against its timeout, late completions to a reissued slot, CRS, containment,
@@ -89,11 +91,13 @@ Unit suites
        beat limits, same-ID ordering and containment responses, at one and four ports.
    * - ``dma``, ``dispatch``
      - Inbound bursts and completions at each Max_Payload_Size, RCB splits with read data returned out of
-       order, strict write mode, padding of an aborted burst, zero-length reads, UR and CA; dispatch of
-       inbound requests, MSI, IDO, Bus Master Enable and messages.
+       order, strict write mode, padding of an aborted burst, zero-length reads, UR and CA, and a write
+       dropped by a flush while its payload still arrives, which must not complete before the payload is
+       read; dispatch of inbound requests, MSI, IDO, Bus Master Enable and messages.
    * - ``err``
      - Error records and containment triggers, severity, event bursts without loss, both resets under
-       traffic and the response bound past a waiting burst.
+       traffic, the response bound past a waiting burst, and a containment of one host cycle, which must
+       reach the link side at every clock phase.
    * - ``pm``
      - L0s, ASPM L1 accept and reject, software-directed L1, a Nak during an L1 request, the entry timeout
        when every PM_Request_Ack is lost, L1 substates and CLKREQ#, PME_Turn_Off, wake and an always-on
@@ -145,8 +149,11 @@ Top-level suites
      - A release of containment that reaches the port before the PHY has taken the link down, inbound
        writes waiting for B or WREADY across a trigger and a quick release, with the posted credits after
        the restart, a release while the endpoint finishes flow control initialisation first, host resets
-       while a TLP crawls onto a slow PHY or at random moments of traffic, and the link down after L2/L3
-       Ready, which logs no error.
+       while a TLP crawls onto a slow PHY or at random moments of traffic, the link down after L2/L3
+       Ready, which logs no error, a containment cleared one host cycle after a link-side trigger, swept
+       across the clock phases, a trigger swept across the hand-over of an inbound write's payload to
+       ``m_axi``, and endpoint reads sent as soon as the data link returns after a release or a link
+       restart, alone and beside traffic, whose completions must all arrive in address order.
    * - ``test_rules_top``
      - A configuration write entering between the TLPs of a multi-TLP read, window bases with bits below
        ``SIZE`` set, received messages that the table does not name, a read after a release while the
@@ -669,20 +676,20 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
      - Routed with no DRC violation (30,656 cells in this run). WC setup +248.3, WC hold +71.8, BC setup +519.5, BC hold +16.5
    * - ``cpl``
      - ``onx_cpl``
-     - not measured
-     - not finished
+     - 63,523
+     - Refused before placement, over 45,000 cells
    * - ``regs``
      - ``onx_regs``
      - 16,296
      - Routed with no DRC violation. WC setup +182.1, WC hold +53.5, BC setup +457.5, BC hold +18.9
    * - ``axi_slv``
      - ``onx_axi_slv``
-     - not measured
-     - not finished
+     - 90,184
+     - Refused before placement, over 45,000 cells
    * - ``tag``
      - ``onx_tag``, ``NUM_TAGS`` 32
-     - not measured
-     - not finished
+     - 114,447
+     - Refused before placement, over 45,000 cells
 
 The SDC finds the clocks of a piece by port name (``aclk_i``, ``link_clk_i`` and ``link_gclk_i``,
 ``aon_clk_i``). A unit whose clock port is a plain ``clk_i`` gets its domain from ``ONX_CLOCK_DOMAIN``,
