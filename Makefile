@@ -65,7 +65,8 @@ gatesim:
 
 # Layout of the block in pieces with the OpenROAD flow, outside CI. The default build is far too large for
 # one layout, so each piece is a unit or a reduced build, at most PNR_MAX_CELLS cells after synthesis. A
-# piece is its top module, the domain of a plain clk_i (CLOCK=) and parameter name-value pairs. make pnr PIECE=name runs one.
+# piece is its top module, the domain of a plain clk_i (CLOCK=), flow settings of its own (NAME=value) and
+# parameter name-value pairs. make pnr PIECE=name runs one.
 PNR_MAX_CELLS ?= 45000
 PNR_PIECES := msg ord_cpl_deliver pm fc dll_rx ord_rx_filter ord_ob_arb err ord_ib_dispatch ord_ob_queue \
   ord_ib_queue axi_mst dll_tx cpl regs axi_slv tag
@@ -73,7 +74,8 @@ PNR_fc := onx_fc
 PNR_dll_rx := onx_dll_rx CLOCK=link
 PNR_dll_tx := onx_dll_tx CLOCK=link
 PNR_msg := onx_msg
-PNR_err := onx_err
+# err holds no RAM macro, whose paths the flow's 20 ps hold margin is for
+PNR_err := onx_err HOLD_SLACK_MARGIN=0
 PNR_pm := onx_pm
 PNR_ord_ob_arb := onx_ord_ob_arb
 PNR_ord_cpl_deliver := onx_ord_cpl_deliver
@@ -89,11 +91,12 @@ PNR_tag := onx_tag NUM_TAGS 32
 PNR_SPEC = $(PNR_$(PIECE))
 PNR_TOP = $(firstword $(PNR_SPEC))
 PNR_CLOCK = $(patsubst CLOCK=%,%,$(filter CLOCK=%,$(PNR_SPEC)))
-PNR_PARAMS = $(filter-out $(PNR_TOP) CLOCK=%,$(PNR_SPEC))
+PNR_SETTINGS = $(filter-out CLOCK=%,$(foreach word,$(PNR_SPEC),$(if $(findstring =,$(word)),$(word))))
+PNR_PARAMS = $(filter-out $(PNR_TOP),$(foreach word,$(PNR_SPEC),$(if $(findstring =,$(word)),,$(word))))
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PIECE)
 PNR_ORFS = env -u MAKEFLAGS -u MAKELEVEL TERM=xterm $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(PNR_WORK) \
-  ONX_RTL=$(abspath $(SYNTH_RTL)) ONX_SYN=$(CURDIR)/syn ONX_CLOCK_DOMAIN=$(PNR_CLOCK) \
+  ONX_RTL=$(abspath $(SYNTH_RTL)) ONX_SYN=$(CURDIR)/syn ONX_CLOCK_DOMAIN=$(PNR_CLOCK) $(PNR_SETTINGS) \
   $(if $(PNR_PARAMS),VERILOG_TOP_PARAMS="$(PNR_PARAMS)")
 
 pnr:
