@@ -28,6 +28,7 @@ module onx_err
     input  logic                       link_pm_event_i,
     output logic [CONTAIN_REASONS-1:0] contain_status_o,
     output logic                       contained_o,
+    output logic                       contain_busy_o,
     output port_event_t                event_o,
 
     // link domain: the containment synchronizer runs on the free-running clock, everything else
@@ -58,8 +59,26 @@ module onx_err
     input logic                     turn_off_sent_i
 );
 
-  // containment seen from the link side, including a host reset
+  // Containment crosses as a four-phase handshake, because a level held for a single host cycle
+  // can fall between two link clock edges. The request stays up until the link side has answered
+  // it, and a containment that starts while the last answer is still falling waits for it.
+  logic link_req_q, link_again_q;
+  logic link_ack;
   logic contained_sync;
+  logic link_ack_q;
+
+  always_ff @(posedge aclk_i or negedge aresetn_i) begin
+    if (!aresetn_i) begin
+      link_req_q   <= 1'b1;
+      link_again_q <= 1'b0;
+    end else begin
+      link_req_q   <= link_ack ? (link_req_q && contained_o) :
+                                 (link_req_q || contained_o || link_again_q);
+      link_again_q <= !link_req_q && link_ack && (link_again_q || contained_o);
+    end
+  end
+
+  assign contain_busy_o = contained_o || link_req_q || link_again_q;
 
   onx_sync #(
       .WIDTH(1),
@@ -67,10 +86,26 @@ module onx_err
   ) u_contain_sync (
       .clk_i (link_clk_i),
       .rst_ni(link_rst_ni),
-      .d_i   (contained_o),
+      .d_i   (link_req_q),
       .q_o   (contained_sync)
   );
 
+  always_ff @(posedge link_clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      link_ack_q <= 1'b0;
+    end else begin
+      link_ack_q <= contained_sync;
+    end
+  end
+
+  onx_sync u_contain_ack_sync (
+      .clk_i (aclk_i),
+      .rst_ni(aresetn_i),
+      .d_i   (link_ack_q),
+      .q_o   (link_ack)
+  );
+
+  // the link side holds containment while the host is in reset as well
   assign contain_link_o = contained_sync || !host_rst_seen_link_ni;
 
   // link side
@@ -250,5 +285,11 @@ module onx_err
 
   `ONX_ASSERT(ContainedLinkFollows, link_clk_i, link_rst_ni,
               !host_rst_seen_link_ni |-> contain_link_o)
+  `ONX_ASSERT(ContainAsked, aclk_i, aresetn_i, contained_o |=> link_req_q || link_again_q)
+  `ONX_ASSERT(ContainHeldUntilAnswered, aclk_i, aresetn_i, link_req_q && !link_ack |=> link_req_q)
+  `ONX_ASSERT(ContainAskedWhenIdle, aclk_i, aresetn_i, $rose(link_req_q) |-> !$past(link_ack))
+  `ONX_ASSERT(ContainAgainWhileFalling, aclk_i, aresetn_i, link_again_q |-> !link_req_q)
+  `ONX_ASSERT(ContainAnswerFollows, link_clk_i, link_rst_ni, $rose(link_ack_q) |-> $past(contain_link_o))
+  `ONX_ASSERT_KNOWN(ContainReqKnown, aclk_i, aresetn_i, {link_req_q, link_again_q})
 
 endmodule

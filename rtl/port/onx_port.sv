@@ -246,6 +246,7 @@ module onx_port
   logic dispatch_err_valid;
   err_record_t dispatch_err;
   logic contain_link;
+  logic contain_busy;
   dl_state_e dl_state;
   logic tx_pending;
   logic tl_tx_busy;
@@ -360,6 +361,7 @@ module onx_port
       .port_link_cfg_i(port_link_cfg_i),
       .link_cfg_o(link_cfg),
       .contained_i(contained_o),
+      .contain_busy_i(contain_busy),
       .retrain_i(retrain_i),
       .link_status_i(status_host),
       .ob_discard_i(ob_discard_host),
@@ -631,6 +633,7 @@ module onx_port
       .link_pm_event_i(pm_link_event),
       .contain_status_o(contain_status_o),
       .contained_o(contained_o),
+      .contain_busy_o(contain_busy),
       .event_o(port_event_o),
       .link_clk_i(link_clk_i),
       .link_gclk_i(link_clk_misc),

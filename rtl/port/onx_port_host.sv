@@ -20,6 +20,7 @@ module onx_port_host
     input port_link_cfg_t port_link_cfg_i,
     output port_link_cfg_t link_cfg_o,
     input logic contained_i,
+    input logic contain_busy_i,
     input logic retrain_i,
     input port_status_t link_status_i,
     input logic ob_discard_i,
@@ -160,8 +161,8 @@ module onx_port_host
   // down, and after either ends it goes on until the queues are empty. Requests after a release
   // are held at the queue inputs until that discard has ended, because anything queued beside the
   // old entries would be discarded with them. A discard with no containment behind it refuses new
-  // requests as before. The hold lasts at least the round trip of the release through both
-  // synchronizers, so a discard that has not yet shown the containment cannot end it.
+  // requests as before. The hold lasts until the link side has answered the containment and
+  // ROUND_TRIP cycles more, so a discard that has not yet shown the containment cannot end it.
   localparam int unsigned ROUND_TRIP = 8;
   localparam int unsigned AGE_W = $clog2(ROUND_TRIP + 1);
 
@@ -179,8 +180,8 @@ module onx_port_host
       hold_q <= 1'b1;
       age_q  <= '0;
     end else begin
-      hold_q <= contained_i || (hold_q && (ob_discard_i || !aged));
-      if (contained_i) begin
+      hold_q <= contain_busy_i || (hold_q && (ob_discard_i || !aged));
+      if (contain_busy_i) begin
         age_q <= '0;
       end else if (hold_q && !aged) begin
         age_q <= age_q + AGE_W'(1);

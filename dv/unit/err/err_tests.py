@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 ACLK_PS, LINK_PS = 1876, 2000
 SEED = int(os.environ.get("ONX_SEED", "1"))
@@ -737,3 +737,53 @@ async def test_host_reset_under_traffic(dut):
     assert env.records == sent
     assert env.counts["replay_timeout"] == 100
     assert env.messages == [("nonfatal", 0x5000 + i) for i in range(0, 100, 10)]
+
+
+@cocotb.test()
+async def test_short_containment_reaches_link(dut):
+    """A containment that software clears in the host cycle after it sets still contains the link
+    side, whatever the phase of the two clocks. Each trial starts one link cycle later than the
+    last, so the host edge moves 124 ps against the link edges and two trials in sixteen cover a
+    whole host period. Fatal records from the link side alternate with software triggers."""
+    env = ErrEnv(dut)
+    await env.start()
+    d = dut
+    d.dl_active.value = 1
+    d.phy_link_up.value = 1
+    seen = []
+
+    async def watch_link():
+        while True:
+            await RisingEdge(d.link_clk)
+            if int(d.contain_link.value):
+                seen.append(1)
+
+    cocotb.start_soon(watch_link())
+    missed = []
+    trials = 32
+    for trial in range(trials):
+        await env.link_cycles(30 + trial)
+        assert not int(d.contain_link.value), "link side still contained from the last trial"
+        seen.clear()
+        if trial % 2:
+            env.host_queue.append({"sw_trigger": 1})
+        else:
+            env.link_queue.append({"filter_err_valid": 1, "filter_err_code": MALFORMED,
+                                   "filter_err_hdr": header(0x4000_0010, trial)})
+        for _ in range(TRIGGER_BOUND + 20):
+            await RisingEdge(d.aclk)
+            await ReadOnly()
+            if int(d.contain_status.value):
+                break
+        assert int(d.contain_status.value), "trigger did not contain"
+        await FallingEdge(d.aclk)
+        d.contain_clear.value = 0xFF
+        await RisingEdge(d.aclk)
+        await FallingEdge(d.aclk)
+        d.contain_clear.value = 0
+        assert not int(d.contained.value), "containment not cleared after one host cycle"
+        await env.link_cycles(40)
+        if not seen:
+            missed.append(trial)
+    assert not missed, f"a one-cycle containment never reached the link side in trials {missed}"
+    await env.drain()
