@@ -337,15 +337,27 @@ link is not active, so writes queued when software takes the link down (Link Dis
 or a cleared ``PORT_CTRL.ENABLE``) never reach the endpoint after it comes back. Non-posted requests drained
 this way stay open in ``onx_tag`` and end by completion timeout. Requests accepted after a release are held
 at the queue inputs until that drain has ended, so they are neither refused nor drained with the old
-entries. A completion is held the same way once the drain outlasts the containment and the data link
-down that caused it, because it may answer a read taken on the new link. On containment the completion
-builder drops whole every completion it planned before and starts none until they are gone, and the queue
-aborts the one it was taking, so a completion of an earlier read never reaches the new link.
+entries. The hold lasts until the link side has answered the containment and 8 host cycles more, which
+covers the drain flag that crosses back beside the answer. A completion is held the same way once the drain
+outlasts the containment and the data link down that caused it, because it may answer a read taken on the
+new link. On containment the completion builder drops whole every completion it planned before and starts
+none until they are gone, and the queue aborts the one it was taking, so a completion of an earlier read
+never reaches the new link.
+
+Containment reaches the link side through a four-phase handshake in ``onx_err``. The host raises its
+request with the containment and keeps it up until the link side has answered, so a containment that
+software clears after a single host cycle still contains the link side for the whole round trip and
+disables the link. A containment that starts while the previous answer is still falling is raised once
+that answer has fallen. The release hold above and the inbound discard below both wait for the answer.
 
 A release does not end the link disable until the PHY has dropped the link, so the data link layer
 restarts only with the physical link. The inbound side discards every request taken before the trigger,
 including those still waiting for ``m_axi`` at the release, until the data link has been established
-again and the queue holds nothing from before.
+again and the queue holds nothing from before. Each link-side containment marks a restart as owed, and
+the owed restart is paid once the data link has been down, is up again and the queue has let go of every
+TLP taken before. The host asks only after the link side has answered the containment, so the owed mark
+is already set, and the link side answers once nothing is owed. Containments that meet while the link is
+down share one restart.
 
 ``onx_err`` carries link-side events to the host without loss. Containment causes cross as sticky pending
 bits with one handshake each. Bad TLP, bad DLLP and replay counts and received error messages with their

@@ -16,9 +16,9 @@ module onx_ord_ib_discard (
 );
 
   // Inbound requests taken before a containment are discarded until the data link has restarted
-  // and the link side holds none of them, however soon software releases the port. The host asks
-  // after each containment and the link side answers once the data link has been down since the
-  // request, is up again and every tlp enqueued before has left the queue. Flow control
+  // and the link side holds none of them, however soon software releases the port. h_contain_i
+  // stays high until the link side has seen the containment, so the link side marks the restart
+  // as owed before the host asks. The link side answers once no restart is owed. Flow control
   // initialization waits for the same credits, so no new tlp is enqueued before the answer.
   logic contain_q, want_q, again_q, req_q;
   logic ack_host, req_link;
@@ -26,7 +26,8 @@ module onx_ord_ib_discard (
 
   assign trigger = h_contain_i && !contain_q;
 
-  assign start = want_q && !req_q && !ack_host;
+  // ask only once the link side has seen every containment so far
+  assign start = want_q && !h_contain_i && !req_q && !ack_host;
   assign done  = req_q && ack_host;
 
   always_ff @(posedge aclk_i or negedge aresetn_i) begin
@@ -44,7 +45,7 @@ module onx_ord_ib_discard (
         req_q   <= 1'b0;
       end else begin
         want_q  <= want_q || h_contain_i;
-        again_q <= (req_q && again_q) || ((req_q || start) && trigger);
+        again_q <= (req_q && again_q) || (req_q && trigger);
         req_q   <= req_q || start;
       end
     end
@@ -60,16 +61,21 @@ module onx_ord_ib_discard (
       .q_o   (req_link)
   );
 
-  // link side
-  logic seen_q, ack_q;
+  // link side: a containment owes a restart, which is paid once the data link has been down, is
+  // up again and every tlp enqueued before has left the queue
+  logic owed_q, seen_q, ack_q, restarted;
+
+  assign restarted = seen_q && !l_contain_i && l_dl_up_i && l_drained_i;
 
   always_ff @(posedge link_clk_i or negedge link_rst_ni) begin
     if (!link_rst_ni) begin
+      owed_q <= 1'b1;
       seen_q <= 1'b0;
       ack_q  <= 1'b0;
     end else begin
-      seen_q <= req_link && (seen_q || !l_dl_up_i);
-      ack_q  <= req_link && (ack_q || (seen_q && !l_contain_i && l_dl_up_i && l_drained_i));
+      owed_q <= l_contain_i || (owed_q && !restarted);
+      seen_q <= owed_q && !restarted && (seen_q || !l_dl_up_i);
+      ack_q  <= req_link && (ack_q || !owed_q);
     end
   end
 
@@ -83,8 +89,10 @@ module onx_ord_ib_discard (
   // assertions
   `ONX_ASSERT(DiscardWhileAsked, aclk_i, aresetn_i, req_q |-> want_q)
   `ONX_ASSERT(AgainOnlyAsked, aclk_i, aresetn_i, again_q |-> req_q)
-  `ONX_ASSERT(AnswerAfterDown, link_clk_i, link_rst_ni, $rose(ack_q) |-> $past(seen_q))
-  `ONX_ASSERT(AnswerDrained, link_clk_i, link_rst_ni,
-              $rose(ack_q) |-> $past(l_drained_i && l_dl_up_i && !l_contain_i))
+  `ONX_ASSERT(AskedAfterContain, aclk_i, aresetn_i, $rose(req_q) |-> !$past(h_contain_i))
+  `ONX_ASSERT(OwedWhileContained, link_clk_i, link_rst_ni, l_contain_i |=> owed_q)
+  `ONX_ASSERT(AnswerNothingOwed, link_clk_i, link_rst_ni, $rose(ack_q) |-> !$past(owed_q))
+  `ONX_ASSERT(RestartAfterDown, link_clk_i, link_rst_ni,
+              $fell(owed_q) |-> $past(seen_q && l_drained_i && l_dl_up_i && !l_contain_i))
 
 endmodule

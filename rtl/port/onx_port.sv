@@ -521,7 +521,7 @@ module onx_port
       .l_cpl_data_ready_o(cpl_data_ready),
       .l_cpl_data_i(cpl_data),
       .h_restart_o(ib_restart_host),
-      .h_contain_i(contained_o),
+      .h_contain_i(contain_busy),
       .h_discard_o(ib_discard_host),
       .ib_p_valid_o(ib_p_valid),
       .ib_p_ready_i(ib_p_ready),

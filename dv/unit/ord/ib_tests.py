@@ -1074,3 +1074,42 @@ async def test_discard_until_link_restart(dut):
         env.send(env.mwr(dws=16, addr64=False))
     await env.drain()
     assert env.got["posted"] == 8
+
+
+@cocotb.test()
+async def test_discard_second_containment_while_down(dut):
+    """A second containment that reaches the link side while the data link is still down from the
+    first is covered by the restart that follows both. The discard ends once the link is up again
+    and the queue is empty, and later writes are delivered."""
+    env = InboundEnv(dut, make_rng("ib_discard_twice"), mps=256)
+    await env.start()
+    for _ in range(4):
+        env.send(env.mwr(dws=16, addr64=False))
+    await env.drain()
+    delivered = env.got["posted"]
+
+    # each containment reaches the link side before the host lets go of it
+    for second in (False, True):
+        dut.h_contain.value = 1
+        dut.contain.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.link_clk)
+        dut.contain.value = 0
+        dut.dl_state.value = DL_INACTIVE
+        for _ in range(2):
+            await RisingEdge(dut.aclk)
+        dut.h_contain.value = 0
+        for _ in range(100):
+            await RisingEdge(dut.aclk)
+            assert int(dut.h_discard.value), "discard ended while the link was down"
+
+    await env.bring_up()
+    for _ in range(200):
+        await RisingEdge(dut.aclk)
+        if not int(dut.h_discard.value):
+            break
+    assert not int(dut.h_discard.value), "discard still on with the link up and the queue empty"
+    for _ in range(4):
+        env.send(env.mwr(dws=16, addr64=False))
+    await env.drain()
+    assert env.got["posted"] == delivered + 4
