@@ -60,8 +60,10 @@ module onx_err
 );
 
   // Containment crosses as a four-phase handshake, because a level held for a single host cycle
-  // can fall between two link clock edges. The request stays up until the link side has answered
-  // it, and a containment that starts while the last answer is still falling waits for it.
+  // can fall between two link clock edges. The request rises with the containment and stays up
+  // until the link side has answered it, and a containment that starts while the last answer is
+  // still falling waits for it.
+  logic contained_next;
   logic link_req_q, link_again_q;
   logic link_ack;
   logic contained_sync;
@@ -72,9 +74,9 @@ module onx_err
       link_req_q   <= 1'b1;
       link_again_q <= 1'b0;
     end else begin
-      link_req_q   <= link_ack ? (link_req_q && contained_o) :
-                                 (link_req_q || contained_o || link_again_q);
-      link_again_q <= !link_req_q && link_ack && (link_again_q || contained_o);
+      link_req_q   <= link_ack ? (link_req_q && contained_next) :
+                                 (link_req_q || contained_next || link_again_q);
+      link_again_q <= !link_req_q && link_ack && (link_again_q || contained_next);
     end
   end
 
@@ -267,25 +269,26 @@ module onx_err
   end
 
   onx_err_contain u_contain (
-      .clk_i          (aclk_i),
-      .rst_ni         (aresetn_i),
-      .link_in_reset_i(!link_rst_seen_host_ni),
-      .aon_in_reset_i (!aon_rst_seen_host_ni),
-      .sw_trigger_i   (sw_trigger_i),
-      .enable_i       (enable),
-      .clear_i        (clear_i),
-      .fatal_i        (cause[CAUSE_FATAL] || host_fatal),
-      .msg_nonfatal_i (cause[CAUSE_MSG_NONFATAL]),
-      .msg_fatal_i    (cause[CAUSE_MSG_FATAL]),
-      .link_down_i    (cause[CAUSE_LINK_DOWN]),
-      .stall_i        (cause[CAUSE_STALL]),
-      .status_o       (contain_status_o),
-      .contained_o    (contained_o)
+      .clk_i           (aclk_i),
+      .rst_ni          (aresetn_i),
+      .link_in_reset_i (!link_rst_seen_host_ni),
+      .aon_in_reset_i  (!aon_rst_seen_host_ni),
+      .sw_trigger_i    (sw_trigger_i),
+      .enable_i        (enable),
+      .clear_i         (clear_i),
+      .fatal_i         (cause[CAUSE_FATAL] || host_fatal),
+      .msg_nonfatal_i  (cause[CAUSE_MSG_NONFATAL]),
+      .msg_fatal_i     (cause[CAUSE_MSG_FATAL]),
+      .link_down_i     (cause[CAUSE_LINK_DOWN]),
+      .stall_i         (cause[CAUSE_STALL]),
+      .status_o        (contain_status_o),
+      .contained_o     (contained_o),
+      .contained_next_o(contained_next)
   );
 
   `ONX_ASSERT(ContainedLinkFollows, link_clk_i, link_rst_ni,
               !host_rst_seen_link_ni |-> contain_link_o)
-  `ONX_ASSERT(ContainAsked, aclk_i, aresetn_i, contained_o |=> link_req_q || link_again_q)
+  `ONX_ASSERT(ContainAsked, aclk_i, aresetn_i, contained_o |-> link_req_q || link_again_q)
   `ONX_ASSERT(ContainHeldUntilAnswered, aclk_i, aresetn_i, link_req_q && !link_ack |=> link_req_q)
   `ONX_ASSERT(ContainAskedWhenIdle, aclk_i, aresetn_i, $rose(link_req_q) |-> !$past(link_ack))
   `ONX_ASSERT(ContainAgainWhileFalling, aclk_i, aresetn_i, link_again_q |-> !link_req_q)

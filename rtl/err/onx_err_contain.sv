@@ -23,7 +23,8 @@ module onx_err_contain
     input logic stall_i,
 
     output logic [CONTAIN_REASONS-1:0] status_o,
-    output logic                       contained_o
+    output logic                       contained_o,
+    output logic                       contained_next_o
 );
 
   logic [CONTAIN_REASONS-1:0] trigger;
@@ -62,6 +63,7 @@ module onx_err_contain
 
   assign status_o = status_q;
   assign contained_o = contained_q;
+  assign contained_next_o = |status_d;
 
   // assertions
   `ONX_ASSERT(HeldInLinkReset, clk_i, rst_ni,
