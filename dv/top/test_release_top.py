@@ -14,6 +14,7 @@ CASES = {
                            "test_quick_release_discards_waiting_writes", "test_release_while_b_owed"],
     "tb_link_events": ["test_host_reset_during_slow_tlp", "test_host_reset_mid_traffic",
                        "test_turn_off_link_down"],
+    "tb_contain_clear": ["test_clear_after_link_trigger"],
 }
 
 # open design faults, each with its reason
