@@ -18,6 +18,7 @@ CASES = {
                                "test_read_after_link_restart"],
     "tb_contain_retire": ["test_trigger_while_payload_handed_over",
                           "test_trigger_while_payload_handed_over_late_release"],
+    "tb_contain_clear": ["test_clear_after_link_trigger"],
 }
 
 # open design faults, each with its reason
