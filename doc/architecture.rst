@@ -282,8 +282,8 @@ arbiter between ports. The master has a write splitter, a read splitter and a da
 Each splitter cuts its request at 256-byte boundaries into one burst a cycle. Reads take a slot from a free bitmap, and the ARID is the port's base
 plus the slot. AW and AR each leave from one register fed by a per-burst round-robin arbiter. A
 per-port retire FIFO turns B responses and the bursts dropped by containment into write completions in
-request order, and a burst retires only after the data aligner has consumed its payload. The completion builder
-keeps a bank of the completion SRAM per port, so one port's stalled output never holds another's reads. A
+request order, and a burst retires only after the data aligner has consumed its payload. The completion
+builder keeps a bank of the completion SRAM per port, so one port's stalled output never holds another's reads. A
 planner per port issues one step a cycle and starts a burst once all its data is in, ends a completion at
 a Max_Payload_Size boundary or at the end of a burst, and merges the next burst of the same request when
 it has already finished.
