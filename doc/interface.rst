@@ -800,15 +800,17 @@ Errors and containment
      - fatal
 
 Containment of a port is triggered by a fatal error, by a received ERR_FATAL or ERR_NONFATAL when enabled in
-``CONTAIN_CTRL``, by link down, by an outbound stall, by a reset of another domain, or by software. The first
-link down after a PME_Turn_Off was sent through the port still contains the port (``CONTAIN_STATUS[3]``) but
-logs no error. On a trigger the port disables the link, stops forwarding in both directions, discards its
-outbound queues and replay buffer and every inbound posted TLP not yet issued on ``m_axi``. The port may begin
-TLPs from its queues until ``phy_link_disable_o`` rises, and sends every TLP it has begun whole. Nothing
-received on the link after the trigger is forwarded, also after a release that comes before the link goes
-down. Inbound requests received before the trigger are discarded until the data link has been established
-again, however soon the port is released, and the non-posted ones among them get no completion. Bursts already
-issued on ``m_axi`` complete normally and their read data is dropped.
+``CONTAIN_CTRL``, by link down (a fall of ``phy_link_up_i`` while the port's data link is active), by an
+outbound stall, by a reset of another domain, or by software. A link that drops before its data link has
+become active is trained again and contains nothing. The first link down after a PME_Turn_Off was sent through
+the port still contains the port (``CONTAIN_STATUS[3]``) but logs no error. On a trigger the port disables the
+link, stops forwarding in both directions, discards its outbound queues and replay buffer and every inbound
+posted TLP not yet issued on ``m_axi``. The port may begin TLPs from its queues until ``phy_link_disable_o``
+rises, and sends every TLP it has begun whole. Nothing received on the link after the trigger is forwarded,
+also after a release that comes before the link goes down. Inbound requests received before the trigger are
+discarded until the data link has been established again, however soon the port is released, and the
+non-posted ones among them get no completion. Bursts already issued on ``m_axi`` complete normally and their
+read data is dropped.
 
 Every AXI request to a contained port is answered within 2,000 host cycles of the trigger, provided the
 manager accepts responses and supplies W beats. A link-side trigger counts from the PHY event that causes it
