@@ -26,6 +26,10 @@ POSTED_HEADER_CREDITS = 32
 POSTED_DATA_CREDITS = 256
 ADVERTISED = {"P": (32, 256), "NP": (32, 0), "CPL": (0, 0)}
 MSI_SIZE = 2
+# a request received before a trigger may still have bursts and completions begun while the trigger
+# reaches the inbound path and the link, and none once the link has restarted, which takes far longer
+CUT_SLACK_NS = 200
+ONES = (1 << (8 * BEAT_BYTES)) - 1
 
 
 def now_ns():
@@ -139,6 +143,7 @@ class Handshake:
     cycle: int
     first_cycle: int
     fields: dict
+    offered: float = None
 
     def __getattr__(self, name):
         try:
@@ -166,6 +171,7 @@ class _Channel:
                        for field_name in fields]
         self.held = None
         self.first = None
+        self.offered = None
 
 
 class MasterMonitor:
@@ -239,10 +245,12 @@ class MasterMonitor:
                     self._protocol(f"{channel.name} payload changed while waiting for READY: {changed}")
                 if channel.first is None:
                     channel.first = cycle
+                    channel.offered = now_ns()
                 if channel.ready():
                     if channel.name in ("w", "r"):
                         payload["data"] = payload["data"].to_bytes(BEAT_BYTES, "little")
-                    self.events[channel.name].append(Handshake(channel.name, now_ns(), cycle, channel.first, payload))
+                    self.events[channel.name].append(Handshake(channel.name, now_ns(), cycle, channel.first, payload,
+                                                               channel.offered))
                     channel.held = None
                     channel.first = None
                 else:
@@ -335,6 +343,12 @@ class InboundChecker:
 
     def epoch(self, time):
         return sum(1 for cut in self.cuts if cut <= time)
+
+    def cut_after(self, time):
+        """Latest start of a burst or completion of a request received at time and then cut by a trigger,
+        or None when no trigger follows it."""
+        following = next((cut for cut in self.cuts if time < cut), None)
+        return None if following is None else following + CUT_SLACK_NS
 
     # action per TLP
 
@@ -548,7 +562,7 @@ class InboundChecker:
             tlp = entry.tlp
             action = self.action(tlp, port, entry.t_last)
             epoch = self.epoch(entry.t_last)
-            cut = any(entry.t_last < c for c in self.cuts)
+            cut = self.cut_after(entry.t_last)
             self.stats[f"tlp_{action}"] += 1
             if action == "write":
                 record = Posted(entry, tlp.requester_id, "write", epoch=epoch)
@@ -559,7 +573,7 @@ class InboundChecker:
                 if msi_index < len(msi_writes):
                     self._check_msi(port, entry, record, msi_writes[msi_index], posted)
                     msi_index += 1
-                elif not cut:
+                elif cut is None:
                     self._error(f"port {port} MSI write {tlp.address:#x} received at {entry.t_last:.1f} ns was "
                                 f"never forwarded on the MSI port")
                 else:
@@ -590,9 +604,9 @@ class InboundChecker:
         while remaining:
             burst = queue[index] if index < len(queue) else None
             fits = burst is not None and burst.aw.addr in remaining and burst.aw.time >= entry.t_first \
-                and all(word in remaining for word in burst.words)
+                and all(word in remaining for word in burst.words) and (cut is None or burst.aw.offered < cut)
             if not fits:
-                if cut:
+                if cut is not None:
                     record.lost = True
                     break
                 where = f"AW at {burst.aw.addr:#x} ({burst.aw.len + 1} beats)" if burst else "no further AW"
@@ -615,7 +629,7 @@ class InboundChecker:
             bs = [burst.b for burst in matched]
             record.retire = None if any(b is None for b in bs) else max(bs, key=lambda b: b.cycle)
             record.issued = matched[0].aw.time
-            if record.retire is None and not cut:
+            if record.retire is None and cut is None:
                 self._error(f"port {port} MWr {tlp.address:#x} received at {entry.t_last:.1f} ns never got "
                             f"every B response")
         self.stats["write_tlps_checked"] += 1
@@ -633,7 +647,7 @@ class InboundChecker:
             for lane in range(BEAT_BYTES):
                 if word + lane in wanted:
                     strobe |= 1 << lane
-            if cut and beat.strb == 0:
+            if cut is not None and beat.strb == 0:
                 padding = True
                 continue
             if padding:
@@ -683,17 +697,17 @@ class InboundChecker:
 
     # reads
 
-    def _match_read(self, port, check, read_bursts, posted, cut=False):
+    def _match_read(self, port, check, read_bursts, posted, cut=None):
         entry = check.entry
         tlp = check.tlp
         remaining = dword_words(tlp)
         while remaining:
             word = remaining[0]
             burst = next((b for b in read_bursts if not b.used and b.ar.addr == word and b.ar.time >= entry.t_last
-                          and all(w in remaining for w in b.words)), None)
+                          and (cut is None or b.ar.offered < cut) and all(w in remaining for w in b.words)), None)
             if burst is None:
                 # a read received before a containment is discarded, whole or after some of its bursts
-                if cut:
+                if cut is not None:
                     self.stats["reads_cut"] += 1
                     return
                 self._error(f"port {port} MRd {tlp.address:#x} tag {tlp.tag:#x} received at {entry.t_last:.1f} ns:"
@@ -723,7 +737,7 @@ class InboundChecker:
         for item in completions:
             cpl_entry, used = item
             cpl = cpl_entry.tlp
-            if used or cpl_entry.t_first <= entry.t_last:
+            if used or cpl_entry.t_first <= entry.t_last or (cut is not None and cpl_entry.t_first >= cut):
                 continue
             if cpl.tag != tlp.tag or cpl.requester_id != tlp.requester_id:
                 continue
@@ -738,7 +752,7 @@ class InboundChecker:
         what = f"port {port} {check.kind} {tlp.fmt_type.name} {tlp.address:#x} tag {tlp.tag:#x} received at " \
                f"{entry.t_last:.1f} ns"
         if not chosen:
-            if not cut:
+            if cut is None:
                 self._error(f"{what}: no completion")
             return
         for cpl_entry in chosen:
@@ -773,9 +787,9 @@ class InboundChecker:
                                 cpl_entry.t_first, earlier)
             self.stats["flush_completions"] += 1
             return
-        self._check_read_data(port, check, chosen, mps, what)
+        self._check_read_data(port, check, chosen, mps, what, cut)
 
-    def _check_read_data(self, port, check, chosen, mps, what):
+    def _check_read_data(self, port, check, chosen, mps, what, cut=None):
         tlp = check.tlp
         start = tlp.address + tlp.get_first_be_offset()
         total = tlp.get_be_byte_count()
@@ -842,7 +856,10 @@ class InboundChecker:
             address = end
             remaining -= carried
             self.stats["completions_checked"] += 1
-        if remaining:
+        if remaining and cut is not None:
+            # completions begun before the trigger are sent whole, and the rest of the read is discarded
+            self.stats["reads_cut_after_completions"] += 1
+        elif remaining:
             if failed_from is not None:
                 self._error(f"{what}: a burst failed but no CA completion followed")
             else:
@@ -929,7 +946,9 @@ class InboundChecker:
 
     def check_mmio_order(self, requests):
         """Read data of an MMIO read on s_axi never before the B of a posted write that its port received
-        before the completion, unless the completion has RO, or IDO and another requester."""
+        before the completion, unless the completion has RO, or IDO and another requester. An error beat
+        given after a trigger that came while the read was outstanding is the containment's response,
+        which carries no completion data and waits for nothing."""
         checked = 0
         for request in requests:
             expected = request.expected
@@ -947,6 +966,9 @@ class InboundChecker:
             last_beat = request.beats[-1]
             for index, (cpl, time) in enumerate(pairs):
                 beat = first_beat if index == 0 else last_beat
+                if self._contained_answer(request, beat):
+                    self.stats["mmio_contained_answers"] += 1
+                    continue
                 waiting = [record for record in posted if not record.lost and record.entry.t_last < time
                            and (record.retire is None or record.retire.time >= beat.time)]
                 if not waiting:
@@ -966,6 +988,13 @@ class InboundChecker:
             checked += 1
         self.stats["mmio_reads_checked"] = checked
         return checked
+
+    def _contained_answer(self, request, beat):
+        if not any(request.accepted < cut <= beat.time for cut in self.cuts):
+            return False
+        if beat.resp == rm.SLVERR:
+            return True
+        return request.err_okay and beat.resp == rm.OKAY and beat.data == ONES
 
     # flow control
 
