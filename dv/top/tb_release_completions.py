@@ -169,17 +169,10 @@ async def test_read_as_data_link_returns(dut):
     await finish(harness, port)
 
 
-async def finish(harness, port, inbound=True):
+async def finish(harness, port):
     """MMIO traffic, then the inbound model over the whole run. Posted credits are checked on the port
-    whose link restarted, from its last restart. Without inbound only the outbound scoreboard runs."""
+    whose link restarted, from its last restart."""
     await harness.mmio_check(port)
-    if not inbound:
-        await harness.drain()
-        await harness.idle()
-        await Timer(500, "ns")
-        errors = [e for e in harness.sb.check(allow_strays=True) if not e.startswith("inbound:")]
-        assert not errors, "scoreboard errors:\n  " + "\n  ".join(errors[:40])
-        return
     checker = await harness.finish_dma(credits=False, allow_strays=True)
     checker.errors = []
     checker.check_credits(port, harness.phy(port), since=harness.cuts[-1], expect_all_returned=False)
@@ -247,9 +240,7 @@ async def test_read_after_release_with_traffic(dut):
         problems += found
         await harness.sync()
     assert not problems, "reads after the release:\n  " + "\n  ".join(problems)
-    # the inbound model does not yet follow endpoint reads and MMIO reads cut by a trigger, so only
-    # the reads after each release are checked against it, above
-    await finish(harness, port, inbound=False)
+    await finish(harness, port)
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
