@@ -19,6 +19,7 @@ CASES = {
     "tb_contain_retire": ["test_trigger_while_payload_handed_over",
                           "test_trigger_while_payload_handed_over_late_release"],
     "tb_contain_clear": ["test_clear_after_link_trigger"],
+    "tb_contain_second": ["test_second_software_trigger_while_link_down", "test_link_down_while_link_down"],
 }
 
 # open design faults, each with its reason
