@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Timer
 
 import ref_model as rm
 from ref_inbound import enabled_bytes
@@ -8,9 +8,7 @@ from tb_contain_common import CONTAIN_STATUS, ERR_STATUS, PORT_STATUS, Traffic
 from tb_contain_release import wait_data_link, wait_link_fall
 from tb_release_completions import ReleaseHarness, answered, endpoint_traffic, until
 
-PORT_CTRL = 0x000
 HOST_NS = 1.876
-LINK_NS = 2.0
 CONTAIN_SOFTWARE = 1 << 0
 CONTAIN_LINK_DOWN = 1 << 3
 
@@ -44,7 +42,6 @@ class SecondTrigger:
         self.phy = harness.phy(port)
         self.dma = harness.dma[port]
         self.serial = 0
-        self.problems = []
         self.mmio = None
 
     def reg(self, offset):
