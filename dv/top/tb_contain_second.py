@@ -17,6 +17,8 @@ TRAIN_CYCLES = 300
 SOFTWARE_POINTS = (0, 1, 2, 4, 8, 16, 32, 64, 110, 160, 220)
 LINK_DOWN_POINTS = (1, 3, 6, 12, 20, 40, 80)
 DOWN_CYCLES = 60
+# no data link can be active this soon after link up
+EARLY_CYCLES = 6
 FOLLOW_COUNT = 3
 FOLLOW_BYTES = 64
 FOLLOW_NS = 20_000
@@ -184,6 +186,10 @@ class SecondTrigger:
     # second trigger by a link down before the data link is active
 
     async def link_down_point(self, cycles):
+        """A link down contains the port only once its data link is active. The port may reach DL_Active
+        a few link cycles before the endpoint model, so a drop after the endpoint's data link is active
+        must contain the port, one in the first EARLY_CYCLES link cycles after link up must not, and one
+        in between may do either. A contained port must disable its link and be released again."""
         harness = self.harness
         label = f"link down point {cycles}"
         self.phy.train_cycles = harness.rng.randint(40, 120)
@@ -196,19 +202,28 @@ class SecondTrigger:
         self.phy.train_cycles = TRAIN_CYCLES
         self.phy.surprise_down(DOWN_CYCLES)
         fell = await wait_link_fall(harness, self.port)
-        # the bits are checked here, so the scoreboard takes them as optional and stays clean for the rest
-        harness.trigger(self.port, None, f"{label} second", fell, reasons=[], optional=["link_down", "fatal"])
-        problems = []
-        try:
-            await harness.wait_disabled(self.port, fell, timeout_ns=4000)
-        except AssertionError:
-            problems.append(f"{label}: phy_link_disable_o did not rise within 4000 ns of the link down")
         await Timer(400, "ns")
         status = await harness.apb_read(self.reg(CONTAIN_STATUS))
-        if not status & CONTAIN_LINK_DOWN:
-            problems.append(f"{label}: CONTAIN_STATUS {status:#04x} after a link down while enabled, expected bit 3")
-        await ClockCycles(self.dut.aclk_i, harness.rng.randint(20, 200))
-        released, again = await self.release(f"{label}, second release")
+        contained = bool(status & CONTAIN_LINK_DOWN)
+        disabled = [time for time in harness.disable_rise[self.port] if time >= fell]
+        problems = []
+        if active and not contained:
+            problems.append(f"{label}: CONTAIN_STATUS {status:#04x} after a link down while the data link was "
+                            "active, expected bit 3")
+        if cycles <= EARLY_CYCLES and (status or disabled):
+            problems.append(f"{label}: CONTAIN_STATUS {status:#04x}, link disable {bool(disabled)} after a link "
+                            "down before the data link could be active, expected neither")
+        if contained:
+            # the bits are checked here, so the scoreboard takes them as optional and stays clean for the rest
+            harness.trigger(self.port, None, f"{label} second", fell, reasons=[], optional=["link_down", "fatal"])
+            try:
+                await harness.wait_disabled(self.port, fell, timeout_ns=4000)
+            except AssertionError:
+                problems.append(f"{label}: phy_link_disable_o did not rise within 4000 ns of the link down")
+            await ClockCycles(self.dut.aclk_i, harness.rng.randint(20, 200))
+            released, again = await self.release(f"{label}, second release")
+        else:
+            released, again = now_ns(), []
         harness.log.info("%s: link down %d link cycles after link up (endpoint data link %s), CONTAIN_STATUS "
                          "%#04x, set again after the second release %s", label, cycles,
                          "active" if active else "not active", status, [hex(value) for value in again])
@@ -246,9 +261,10 @@ async def test_second_software_trigger_while_link_down(dut):
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_link_down_while_link_down(dut):
     """Port 0 is contained by software with endpoint and MMIO traffic, the PHY takes the link down and
-    software releases it. The link trains, and at each point from 1 to 20 link cycles later the PHY takes
-    it down again, which contains the port. After the second release, once the data link is active, every
-    endpoint write must reach m_axi in order and every endpoint read must get its completions."""
+    software releases it. The link trains, and at each point from 1 to 80 link cycles later the PHY takes
+    it down again, which contains the port once the data link is active and is trained again unasked before
+    that. Once the data link is active again, every endpoint write must reach m_axi in order and every
+    endpoint read must get its completions."""
     harness = await begin(dut)
     port = 0
     second = SecondTrigger(harness, port)
