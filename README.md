@@ -271,10 +271,15 @@ Weaknesses found by tests, proofs or reasoning:
   clock phase that the old crossing missed by aiming at it from `irq_err_o`, and fails if 40 aimed points
   do not meet it. The case of a trigger during the hand-over of a write's payload reaches its fault only
   with B 4 host cycles after the last W (with B after 30 the older write's owed B keeps the order), and
-  sees the early credit return only through the design's assertion. In the case of reads beside random
-  traffic, the inbound model cannot pair reads cut by the triggers with their bursts and reported four MMIO
-  reads whose data came before the B of an earlier endpoint write. These were not looked into, so the case
-  checks only the reads after each release and the outbound scoreboard.
+  sees the early credit return only through the design's assertion. The inbound model pairs a request
+  received before a trigger only with bursts and completions begun within 200 ns of the trigger, a bound
+  the specification does not give, and takes an error beat given after a trigger as the containment's
+  response, exempt from the rule that read data waits for the B of earlier writes. It does not report a
+  write from before a trigger whose bursts were issued but never got a B, because a host reset may lose
+  that B.
+- A link down a few link cycles after link up, while the port's data link may already be active but the
+  endpoint model's is not, may or may not contain the port, and the case of a link down soon after a
+  release accepts either there.
 - The SDC's checks of cross-clock endpoints and synchronizer inputs run on the pieces of `make pnr` only,
   where `pm` and `err` contain crossings. `onx_port` and the top are not a piece, and no synthesis of the
   full build has finished, so their crossings are checked by reading the RTL. The skew test of the
