@@ -277,9 +277,9 @@ Weaknesses found by tests, proofs or reasoning:
   response, exempt from the rule that read data waits for the B of earlier writes. It does not report a
   write from before a trigger whose bursts were issued but never got a B, because a host reset may lose
   that B.
-- A link down a few link cycles after link up, while the port's data link may already be active but the
-  endpoint model's is not, may or may not contain the port, and the case of a link down soon after a
-  release accepts either there.
+- The case of a link down soon after link up (`test_link_down_while_link_down`) cannot see the port's
+  data link state. From 7 link cycles after link up until the endpoint model's data link is active, it
+  accepts a containment or none.
 - The SDC's checks of cross-clock endpoints and synchronizer inputs run on the pieces of `make pnr` only,
   where `pm` and `err` contain crossings. `onx_port` and the top are not a piece, and no synthesis of the
   full build has finished, so their crossings are checked by reading the RTL. The skew test of the
