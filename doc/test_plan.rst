@@ -668,8 +668,8 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
      - not finished
    * - ``axi_mst``
      - ``onx_axi_mst``
-     - 28,756
-     - Routed with no DRC violation. WC setup +35.8, WC hold +64.4, BC setup +398.5, BC hold +18.3
+     - 29,014
+     - Routed with no DRC violation. WC setup +27.8, WC hold +69.5, BC setup +389.5, BC hold +19.8
    * - ``dll_tx``
      - ``onx_dll_tx``, link clock
      - 30,733
