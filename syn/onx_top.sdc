@@ -379,7 +379,8 @@ if {[dict size $unbounded] > 0} {
 }
 
 # The three clocks are unrelated, so every path from one domain to another is false except where it ends
-# in a crossing wrapper, which gets a max delay of the shorter period of the two clocks instead.
+# in a crossing wrapper, which gets a max delay of the shorter period of the two clocks instead and no
+# hold check, because an edge of one clock may fall anywhere against the other.
 # set_clock_groups is not used because it would also drop the crossing bounds. Clocks of one domain (a
 # unit's gated link clock) are timed against each other.
 dict for {capture capture_domain} $clocks {
@@ -409,6 +410,8 @@ dict for {capture capture_domain} $clocks {
     if {[llength $ends] > 0} {
       set_max_delay -ignore_clock_latency [expr {min($launch_period, $capture_period)}] \
         -comment "crossing wrapper" -from [get_clocks $launch] -to $ends
+      set_false_path -hold -comment "crossing wrapper, unrelated clocks have no hold relation" \
+        -from [get_clocks $launch] -to $ends
     }
     if {[llength $others] > 0} {
       set_false_path -comment "unrelated clocks" -from [get_clocks $launch] -to $others
