@@ -97,17 +97,17 @@ differs between them.
 | 4-byte MMIO read latency added by the block, in 533 MHz cycles (host and link time) | at most 50 | 40 | `make test` (`dv/top` test_latency) |
 | Inbound 256-byte writes, both ports, MPS 256, share of each link model's TLP capacity | at least 95% | 99.4% on each port, over a window of 200 writes | `make test` (`dv/top` test_perf, test_write_throughput) |
 | 512-byte endpoint reads against 200-cycle memory, share of each link's transmit capacity | at least 90% | 95.4% with one port, 94.9% and 94.9% with both ports, 95.3% and 94.9% beside a port at x1 or stalled, each over a window of 200 completions | `make test` (`dv/top` test_perf, test_read_throughput and test_read_throughput_neighbour_slow) |
-| Link-clock flops behind a closed gate in an L1.2 residency test | at least 95% | 97.2% of 21,880 flop bits (the flops of RAM arrays, on clocks of their own, are not counted) | `make test` (`dv/top` test_pm_residency) |
+| Link-clock flops behind a closed gate in an L1.2 residency test | at least 95% | 97.2% of 21,886 flop bits (the flops of RAM arrays, on clocks of their own, are not counted) | `make test` (`dv/top` test_pm_residency) |
 | Power in the L1.2 residency test against full traffic (OpenSTA report_power, slow corner) | at most 3% | 56.9 mW against 79.2 mW, 72% (missed, measured on an earlier netlist without the host-clock gates and with inbound writes alone as full traffic) | `make activity`, `make power` |
 | Response bound after a containment trigger, worst case over the containment tests | at most 2,000 host cycles | 1,067 cycles, with 896 owed R beats and 896 owed W beats (the most the block accepts). The same-ID case waits for the other target first (see Known issues) | `make test` (`dv/top` test_contain) |
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +222.5 ps (29 logic levels), +272.3 ps (28 levels), +13,789.6 ps, on an earlier netlist | `make synth sta` |
 | Cells and area of the default build | none | 997,319 cells, 170,227 µm² including the RAM macros, on an earlier netlist | `make synth` |
 | Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 10 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `axi_mst` and `regs`, each in 8 to 37 minutes on a shared machine. `err` did not finish and the other six are not run | `make pnr` |
-| Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (282 cases passed, 1 expected failure) | `make coverage` |
+| Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (290 cases passed, 1 expected failure) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
-| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | every one killed, proved equivalent or waived (at most two) | 41 rows: 29 killed in one `make mutants` of the two-core CI run below, 4 proved equivalent with eqy on the current RTL (M19, M25, M34 and M40, with `MUTANT_EQY=1`), M13 and M27 waived, and the lines of M07, M11, M14, M22, M28 and M36 rewritten by later changes (35 live rows) | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME on two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 25.0 minutes: setup 15 s, lint 42 s, elab 131 s, coverage 1,082 s (14 minutes of cases after the model builds), formal 57 s, mutants 173 s, with one layout running on the other cores for the first 14 minutes | `make ci` |
+| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | every one killed, proved equivalent or waived (at most two) | 41 rows: 29 killed in one `make mutants` of the two-core CI run below, 4 proved equivalent with eqy (M19, M25, M34 and M40, with `MUTANT_EQY=1`, on the current RTL of their modules), M13 and M27 waived, and the lines of M07, M11, M14, M22, M28 and M36 rewritten by later changes (35 live rows) | `make mutants` |
+| `.ci/run` from a clean clone with an empty HOME on two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 33.4 minutes: setup 15 s, lint 29 s, elab 116 s, coverage 1,541 s (21 minutes of cases after the model builds), formal 87 s, mutants 216 s, with layouts running on the other cores throughout | `make ci` |
 
 The activity of the power figures now comes from each test's own steady window (`make activity WINDOW=1`):
 20 µs of L1.2 residency in `tb_pm_residency`, and 10 µs of `tb_power` test_full_traffic, which runs inbound
