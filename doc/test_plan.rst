@@ -606,11 +606,14 @@ while both sides are stopped.
 ``make pnr`` lays the block out with the OpenROAD flow on ASAP7 from ``syn/config.mk`` and
 ``syn/onx_top.sdc``, the same files ``make synth`` uses. The default build is about a million cells after
 synthesis, so it is laid out in pieces, each a unit of the block at its default parameters or a reduced
-build of one, and every unit is covered at least once. A piece over 45,000 cells after synthesis is
-refused before placement. ``make pnr PIECE=name`` runs one piece into ``build/pnr/name``.
+build of one. A piece over 45,000 cells after synthesis is refused before placement, as ``cpl``,
+``axi_slv`` and ``tag`` are, so those units have no layout. ``make pnr PIECE=name`` runs one piece into ``build/pnr/name``.
 
 The pieces are listed below, smallest first, with the cells each has after synthesis and the figures of
-its layout (``make pnr``). Slack is the worst of every path group, in picoseconds.
+its layout (``make pnr``). Slack is the worst of every path group, in picoseconds. The flow repairs hold
+to a margin of 20 ps, which the paths into the RAM macros need at the fast corner. ``err`` holds no RAM
+macro and is repaired to no margin, because its inputs need over 3,300 hold buffers and the margin took
+repair past the flow's buffer limit.
 
 .. list-table::
    :header-rows: 1
@@ -651,9 +654,9 @@ its layout (``make pnr``). Slack is the worst of every path group, in picosecond
      - 9,436
      - Routed with no DRC violation (10,357 cells in this run). WC setup +44.6, WC hold +47.3, BC setup +431.0, BC hold +18.4
    * - ``err``
-     - ``onx_err``
-     - 15,038
-     - not finished
+     - ``onx_err``, hold margin 0
+     - 15,424
+     - Routed with no DRC violation. WC setup +157.6, WC hold +17.8, BC setup +416.8, BC hold +4.4
    * - ``ord_ib_dispatch``
      - ``onx_ord_ib_dispatch``
      - 17,055
@@ -719,7 +722,9 @@ its clocks. Each timing exception carries its reason as a ``-comment``.
    * - crossing wrapper
      - A path into the first flop of a synchronizer, the word of an ``onx_cfg_sync`` or ``onx_word_sync``
        or the read register of a two-clock RAM built from flops is bounded by the shorter of the two
-       periods instead.
+       periods instead, and has no hold check, because an edge of one clock may fall anywhere against
+       the other. A two-clock RAM macro is timed against its write clock on its write pins and against
+       its read clock on the others.
 
 The SDC counts the crossing wrappers in the hierarchy that synthesis elaborated, not by instance name,
 and bounds the paths into the registers of each one listed below. A wrapper that is still in the netlist
