@@ -667,8 +667,9 @@ repair past the flow's buffer limit.
      - not finished
    * - ``ord_ib_queue``
      - ``onx_ord_ib_queue``
-     - 27,675
-     - not finished
+     - 27,912
+     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 6,862 buffers with
+       -322.1 ps left at the write data pins of the RAM macros, which the piece's inputs feed directly
    * - ``axi_mst``
      - ``onx_axi_mst``
      - 29,014
