@@ -659,8 +659,8 @@ repair past the flow's buffer limit.
      - Routed with no DRC violation. WC setup +157.6, WC hold +17.8, BC setup +416.8, BC hold +4.4
    * - ``ord_ib_dispatch``
      - ``onx_ord_ib_dispatch``
-     - 17,055
-     - not finished
+     - 18,536
+     - Routed with no DRC violation. WC setup +59.9, WC hold +69.2, BC setup +409.3, BC hold +19.8
    * - ``ord_ob_queue``
      - ``onx_ord_ob_queue``
      - 26,642
