@@ -137,10 +137,10 @@ Targets and features not met or not built:
   inputs feed directly, so most of that need is the skew of a unit laid out alone (see below). `ord_ob_queue`
   is not run, because only one layout runs at a time. `msg`, `ord_cpl_deliver` and `dll_rx` were laid out on
   an earlier RTL. The pieces laid out before the SDC gained its cross-clock endpoint and synchronizer input
-  checks (every piece but `pm`, `err` and `axi_mst`) were read again with the SDC of that time in OpenSTA on
-  their synthesized netlists, without error. That check wrongly stopped on the write pins of two-clock RAM
-  macros, which none of the closed pieces holds (it stopped `ord_ib_queue`), and now gives those pins their
-  write clock's domain.
+  checks (every closed piece but `pm`, `err`, `ord_ib_dispatch` and `axi_mst`) were read again with the SDC of
+  that time in OpenSTA on their synthesized netlists, without error. That check wrongly stopped on the write
+  pins of two-clock RAM macros, which none of the closed pieces holds (it stopped `ord_ib_queue`), and now
+  gives those pins their write clock's domain.
 - The timing figures above predate the latest cuts. Synthesized alone with Yosys and mapped to ASAP7
   cells, `onx_port` no longer shows the outbound arbiter into the transmit credit counts of `onx_fc` or
   the inbound clearance publish above 20 levels. The receive consume and flush into `onx_fc` (22 to 23
