@@ -107,7 +107,7 @@ differs between them.
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | every one killed, proved equivalent or waived (at most two) | 41 rows: 29 killed in one `make mutants` of the two-core CI run below, 4 proved equivalent with eqy (M19, M25, M34 and M40, with `MUTANT_EQY=1`, on the current RTL of their modules), M13 and M27 waived, and the lines of M07, M11, M14, M22, M28 and M36 rewritten by later changes (35 live rows) | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME on two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 33.4 minutes: setup 15 s, lint 29 s, elab 116 s, coverage 1,541 s (21 minutes of cases after the model builds), formal 87 s, mutants 216 s, with layouts running on the other cores throughout | `make ci` |
+| `.ci/run` from a clean clone with an empty HOME on two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 31.7 minutes: setup 12 s, lint 18 s, elab 97 s, coverage 1,516 s (21 minutes of cases after the model builds), formal 65 s, mutants 196 s, with a layout running on the other cores throughout | `make ci` |
 
 The activity of the power figures now comes from each test's own steady window (`make activity WINDOW=1`):
 20 µs of L1.2 residency in `tb_pm_residency`, and 10 µs of `tb_power` test_full_traffic, which runs inbound
