@@ -663,8 +663,9 @@ repair past the flow's buffer limit.
      - Routed with no DRC violation. WC setup +59.9, WC hold +69.2, BC setup +409.3, BC hold +19.8
    * - ``ord_ob_queue``
      - ``onx_ord_ob_queue``
-     - 26,642
-     - not finished
+     - 28,066
+     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 6,685 buffers with
+       -290.3 ps left at the write data pins of the RAM macros
    * - ``ord_ib_queue``
      - ``onx_ord_ib_queue``
      - 27,912

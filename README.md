@@ -102,7 +102,7 @@ differs between them.
 | Response bound after a containment trigger, worst case over the containment tests | at most 2,000 host cycles | 1,067 cycles, with 896 owed R beats and 896 owed W beats (the most the block accepts). The same-ID case waits for the other target first (see Known issues) | `make test` (`dv/top` test_contain) |
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +222.5 ps (29 logic levels), +272.3 ps (28 levels), +13,789.6 ps, on an earlier netlist | `make synth sta` |
 | Cells and area of the default build | none | 997,319 cells, 170,227 µm² including the RAM macros, on an earlier netlist | `make synth` |
-| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 12 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `regs`, `err` (15,424 cells, in 15 minutes), `ord_ib_dispatch` (18,536 cells, in 17 minutes) and `axi_mst` (29,014 cells, in 42 minutes). `cpl`, `axi_slv` and `tag` are refused for size (63,523, 90,184 and 114,447 cells), `ord_ib_queue` stopped in clock tree synthesis on hold, and `ord_ob_queue` is not run | `make pnr` |
+| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 12 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `regs`, `err` (15,424 cells, in 15 minutes), `ord_ib_dispatch` (18,536 cells, in 17 minutes) and `axi_mst` (29,014 cells, in 42 minutes). `cpl`, `axi_slv` and `tag` are refused for size (63,523, 90,184 and 114,447 cells), `ord_ib_queue` and `ord_ob_queue` stopped in clock tree synthesis on hold | `make pnr` |
 | Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (290 cases passed, 1 expected failure) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
@@ -132,15 +132,15 @@ Targets and features not met or not built:
   and cell leakage, internal, switching and clock-network power either.
 - Timing after placement is known for 12 of the 17 pieces of `make pnr` (listed in the test plan with their
   figures), which close at both corners. `cpl`, `axi_slv` and `tag` are refused for size (see below).
-  `ord_ib_queue` stopped in clock tree synthesis at its first attempt: hold repair reached the flow's buffer
-  limit at 6,862 buffers with -322.1 ps left at the write data pins of its RAM macros, which the piece's
-  inputs feed directly, so most of that need is the skew of a unit laid out alone (see below). `ord_ob_queue`
-  is not run, because only one layout runs at a time. `msg`, `ord_cpl_deliver` and `dll_rx` were laid out on
-  an earlier RTL. The pieces laid out before the SDC gained its cross-clock endpoint and synchronizer input
-  checks (every closed piece but `pm`, `err`, `ord_ib_dispatch` and `axi_mst`) were read again with the SDC of
-  that time in OpenSTA on their synthesized netlists, without error. That check wrongly stopped on the write
-  pins of two-clock RAM macros, which none of the closed pieces holds (it stopped `ord_ib_queue`), and now
-  gives those pins their write clock's domain.
+  `ord_ib_queue` and `ord_ob_queue` stopped in clock tree synthesis at their first attempt: hold repair
+  reached the flow's buffer limit at 6,862 and 6,685 buffers with -322.1 and -290.3 ps left at the write data
+  pins of their RAM macros. In `ord_ib_queue` the piece's inputs feed those pins directly, so much of that
+  need is likely the skew of a unit laid out alone (see below), but this was not traced further. `msg`,
+  `ord_cpl_deliver` and `dll_rx` were laid out on an earlier RTL. The pieces laid out before the SDC gained
+  its cross-clock endpoint and synchronizer input checks (every closed piece but `pm`, `err`,
+  `ord_ib_dispatch` and `axi_mst`) were read again with the SDC of that time in OpenSTA on their synthesized
+  netlists, without error. That check wrongly stopped on the write pins of two-clock RAM macros, which none of
+  the closed pieces holds (it stopped `ord_ib_queue`), and now gives those pins their write clock's domain.
 - The timing figures above predate the latest cuts. Synthesized alone with Yosys and mapped to ASAP7
   cells, `onx_port` no longer shows the outbound arbiter into the transmit credit counts of `onx_fc` or
   the inbound clearance publish above 20 levels. The receive consume and flush into `onx_fc` (22 to 23
