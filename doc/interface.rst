@@ -827,8 +827,13 @@ only with the link. Tag generations advance on a trigger, so a late completion n
 
 Software may clear ``CONTAIN_STATUS`` before every owed response has been given. Each request that was
 outstanding at the trigger is still answered exactly once, as above, and requests accepted after the clear,
-once the link is up again, are forwarded as on any enabled port. A request accepted while the port still
-discards what the containment left in its outbound queues is held until that discard has ended.
+once the link is up again, are forwarded as on any enabled port. A containment always takes the data
+link down, so from the release until the data link is active again the port answers every request that
+reaches it, also one taken while the port was still contained, as a port whose data link is not active
+(see the table above). A request taken between the clear and the link going down is therefore answered even
+if the link never trains again, and holds up no request to another port. A request that reaches the port
+once its data link is active again, while the port still discards what the containment left in its
+outbound queues, is held until that discard has ended, and then forwarded.
 
 Power management
 ----------------

@@ -300,6 +300,7 @@ module onx_top
   port_host_cfg_t port_host_cfg_array[NUM_PORTS];
   logic port_ready[NUM_PORTS];
   logic port_contained[NUM_PORTS];
+  logic port_refuse[NUM_PORTS];
   logic port_ib_discard[NUM_PORTS];
   logic ob_restart[NUM_PORTS];
   logic ob_p_data_valid[NUM_PORTS];
@@ -366,7 +367,7 @@ module onx_top
       .host_cfg_i(host_cfg),
       .port_cfg_i(port_host_cfg_array),
       .port_ready_i(port_ready),
-      .contain_i(port_contained),
+      .refuse_i(port_refuse),
       .ob_restart_i(ob_restart),
       .ob_p_data_valid_o(ob_p_data_valid),
       .ob_p_data_ready_i(ob_p_data_ready),
@@ -518,6 +519,7 @@ module onx_top
         .ib_discard_o(port_ib_discard[port]),
         .ob_restart_o(ob_restart[port]),
         .port_ready_o(port_ready[port]),
+        .refuse_o(port_refuse[port]),
         .port_status_o(port_status[port]),
         .port_event_o(port_event[port]),
         .pme_to_expired_o(pme_to_expired[port]),

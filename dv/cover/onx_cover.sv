@@ -32,7 +32,7 @@ bind onx_axi_slv onx_cover_axi_slv #(
 ) u_cover (
     .clk_i(aclk_i),
     .rst_ni(aresetn_i),
-    .contain_i(contain_i),
+    .contain_i(refuse_i),
     .owed_r_i(owed_r_q != '0),
     .owed_w_i(owed_w_q != '0)
 );

@@ -263,7 +263,7 @@ module onx_formal_contain
       .host_cfg_i          (host_cfg),
       .port_cfg_i          (port_cfg),
       .port_ready_i        (port_ready),
-      .contain_i           (contain),
+      .refuse_i            (contain),
       .ob_restart_i        (ob_restart),
       .ob_p_data_valid_o   (ob_data_valid),
       .ob_p_data_ready_i   (ob_data_ready),

@@ -50,8 +50,10 @@ module onx_axi_slv
 
     input host_cfg_t      host_cfg_i,
     input port_host_cfg_t port_cfg_i  [NUM_PORTS],
+    // per port: requests may be forwarded, and the port refuses (contained, or released with its
+    // data link not yet active again), so its posted bursts are dropped and its responses go first
     input logic           port_ready_i[NUM_PORTS],
-    input logic           contain_i   [NUM_PORTS],
+    input logic           refuse_i    [NUM_PORTS],
     input logic           ob_restart_i[NUM_PORTS],
 
     output logic            ob_p_data_valid_o[NUM_PORTS],
@@ -378,7 +380,7 @@ module onx_axi_slv
       .dec_i         (aw_dec),
       .port_ready_i  (port_ready_i),
       .err_okay_i    (err_okay),
-      .contain_i     (contain_i),
+      .refuse_i      (refuse_i),
       .words_free_i  (ob_p_words_free_i),
       .hdrs_free_i   (ob_p_hdrs_free_i),
       .word_release_i(word_release),
@@ -408,7 +410,7 @@ module onx_axi_slv
       .cmd_valid_i      (cmd_valid),
       .cmd_ready_o      (cmd_ready),
       .cmd_i            (cmd),
-      .contain_i        (contain_i),
+      .refuse_i         (refuse_i),
       .ob_restart_i     (ob_restart_i),
       .err_okay_i       (err_okay),
       .ob_p_data_valid_o(ob_p_data_valid_o),
@@ -537,7 +539,7 @@ module onx_axi_slv
       .b_o          (err_b)
   );
 
-  // r merge, error beats and a contained port's beats first between bursts
+  // r merge, error beats and a refusing port's beats first between bursts
   logic [R_SOURCES-1:0] r_valid;
   logic [R_SOURCES-1:0] r_ready;
   logic [R_SOURCES-1:0] r_urgent;
@@ -565,7 +567,7 @@ module onx_axi_slv
     );
 
     assign r_data[p]   = data;
-    assign r_urgent[p] = contain_i[p];
+    assign r_urgent[p] = refuse_i[p];
     assign r_last[p]   = data.last;
   end
 
@@ -635,7 +637,7 @@ module onx_axi_slv
     );
 
     assign b_data[p]   = data;
-    assign b_urgent[p] = contain_i[p];
+    assign b_urgent[p] = refuse_i[p];
   end
 
   assign b_valid[B_ROOT] = root_b_valid;

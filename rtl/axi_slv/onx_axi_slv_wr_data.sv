@@ -19,7 +19,7 @@ module onx_axi_slv_wr_data
     input  logic       cmd_valid_i,
     output logic       cmd_ready_o,
     input  dec_req_t   cmd_i,
-    input  logic       contain_i        [NUM_PORTS],
+    input  logic       refuse_i         [NUM_PORTS],
     input  logic       ob_restart_i     [NUM_PORTS],
     input  logic       err_okay_i       [NUM_PORTS],
     output logic       ob_p_data_valid_o[NUM_PORTS],
@@ -67,7 +67,7 @@ module onx_axi_slv_wr_data
   logic [PAGE_W-1:0] mask;
   logic [HOST_STRB_W-1:0] strobe;
   logic closes;
-  logic contained;
+  logic refused;
   logic aborting;
   logic [HOST_DATA_W-1:0] merged_data;
   logic [2:0] lane;
@@ -123,14 +123,14 @@ module onx_axi_slv_wr_data
   assign closes = last || ((addr[LANE_W-1:0] | mask[LANE_W-1:0]) == '1);
 
   always_comb begin
-    contained = 1'b0;
+    refused = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (cmd_i.port == PORT_W'(p)) begin
-        contained = contain_i[p];
+        refused = refuse_i[p];
       end
     end
   end
-  assign aborting = abort_q || contained;
+  assign aborting = abort_q || refused;
 
   // narrow beats merge into one aligned word
   always_comb begin
@@ -228,8 +228,8 @@ module onx_axi_slv_wr_data
       .out_data_o (post)
   );
 
-  // entries of a contained port are dropped here, and their burst gets an error response
-  // once one word of a burst is dropped the rest of it goes too, however short the containment
+  // entries of a refusing port are dropped here, and their burst gets an error response
+  // once one word of a burst is dropped the rest of it goes too, however short the refusal
   always_comb begin
     post_drop = post.drop || out_abort_q;
     post_err_okay = 1'b0;
@@ -237,7 +237,7 @@ module onx_axi_slv_wr_data
     post_restart = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (post.port == PORT_W'(p)) begin
-        post_drop = post.drop || out_abort_q || contain_i[p];
+        post_drop = post.drop || out_abort_q || refuse_i[p];
         post_err_okay = err_okay_i[p];
         post_port_ready = post.is_hdr ? ob_p_hdr_ready_i[p] : ob_p_data_ready_i[p];
         post_restart = ob_restart_i[p];
@@ -310,7 +310,7 @@ module onx_axi_slv_wr_data
     assign word_release_o[p] = here && post_ready && !post.is_hdr;
     assign hdr_release_o[p] = here && post_ready && post.is_hdr;
 
-    // an offer stays until taken, unless the port's containment or queue restart discards it
+    // an offer stays until taken, unless the port's refusal or queue restart discards it
     ob_word_t  data_offer;
     ob_burst_t hdr_offer;
     assign data_offer = ob_p_data_o[p];
@@ -318,10 +318,10 @@ module onx_axi_slv_wr_data
 
     `ONX_ASSERT(data_held_a, clk_i, rst_ni,
                 ob_p_data_valid_o[p] && !ob_p_data_ready_i[p] |=>
-                contain_i[p] || (ob_p_data_valid_o[p] && $stable(data_offer)))
+                refuse_i[p] || (ob_p_data_valid_o[p] && $stable(data_offer)))
     `ONX_ASSERT(hdr_held_a, clk_i, rst_ni,
                 ob_p_hdr_valid_o[p] && !ob_p_hdr_ready_i[p] |=>
-                contain_i[p] || ob_restart_i[p] || (ob_p_hdr_valid_o[p] && $stable(hdr_offer)))
+                refuse_i[p] || ob_restart_i[p] || (ob_p_hdr_valid_o[p] && $stable(hdr_offer)))
   end
 
   // posted write responses, once the header is in its queue

@@ -17,7 +17,7 @@ module onx_axi_slv_wr_disp
     input  dec_req_t       dec_i,
     input  logic           port_ready_i  [NUM_PORTS],
     input  logic           err_okay_i    [NUM_PORTS],
-    input  logic           contain_i     [NUM_PORTS],
+    input  logic           refuse_i      [NUM_PORTS],
     input  logic     [7:0] words_free_i  [NUM_PORTS],
     input  logic     [5:0] hdrs_free_i   [NUM_PORTS],
     input  logic           word_release_i[NUM_PORTS],
@@ -173,9 +173,9 @@ module onx_axi_slv_wr_disp
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port_assert
     `ONX_ASSERT(words_reserved_a, clk_i, rst_ni,
-                !contain_i[p] |-> words_pending_q[p] <= words_free_i[p])
+                !refuse_i[p] |-> words_pending_q[p] <= words_free_i[p])
     `ONX_ASSERT(hdrs_reserved_a, clk_i, rst_ni,
-                !contain_i[p] |-> hdrs_pending_q[p] <= hdrs_free_i[p])
+                !refuse_i[p] |-> hdrs_pending_q[p] <= hdrs_free_i[p])
     `ONX_ASSERT(words_release_a, clk_i, rst_ni, word_release_i[p] |-> words_pending_q[p] != '0)
     `ONX_ASSERT(hdrs_release_a, clk_i, rst_ni, hdr_release_i[p] |-> hdrs_pending_q[p] != '0)
     `ONX_ASSERT(cfg_release_a, clk_i, rst_ni, cfg_release_i[p] |-> cfg_pending_q[p] != '0)

@@ -25,6 +25,7 @@ module onx_port_host
     input port_status_t link_status_i,
     input logic ob_discard_i,
     output logic port_ready_o,
+    output logic refuse_o,
     output port_status_t port_status_o,
 
     // outbound posted queue
@@ -163,24 +164,34 @@ module onx_port_host
   // old entries would be discarded with them. A discard with no containment behind it refuses new
   // requests as before. The hold lasts until the link side has answered the containment and
   // ROUND_TRIP cycles more, so a discard that has not yet shown the containment cannot end it.
+  // A containment always takes the data link down, but the host sees that a few cycles late, and
+  // the AXI slave routes a request a few cycles after taking it. So after a release the port refuses
+  // as a contained port does until the host has seen the link go down and come back: the slave drops
+  // posted bursts with an error response and the tracker answers non-posted requests with one. A
+  // link that never trains again then holds nothing, and no held write stops the slave's posted
+  // stage. A link that is never seen down stops the refusal when the hold ends.
   localparam int unsigned ROUND_TRIP = 8;
   localparam int unsigned AGE_W = $clog2(ROUND_TRIP + 1);
 
-  logic hold_q, aged, held;
+  logic hold_q, aged, down_seen_q, refuse, held;
   logic [AGE_W-1:0] age_q;
 
-  assign port_ready_o = !contained_i && port_status_o.dl_active && (hold_q || !ob_discard_i);
+  assign refuse = contained_i || (hold_q && (!port_status_o.dl_active || !down_seen_q));
+  assign refuse_o = refuse;
+  assign port_ready_o = !refuse && port_status_o.dl_active && (hold_q || !ob_discard_i);
   assign aged = age_q == AGE_W'(ROUND_TRIP);
 
-  // while contained the queues take entries as before, so a dropped burst can still cancel its words
-  assign held = hold_q && !contained_i;
+  // while refusing the queues take entries as before, so a dropped burst can still cancel its words
+  assign held = hold_q && !refuse;
 
   always_ff @(posedge aclk_i or negedge aresetn_i) begin
     if (!aresetn_i) begin
       hold_q <= 1'b1;
-      age_q  <= '0;
+      age_q <= '0;
+      down_seen_q <= 1'b1;
     end else begin
       hold_q <= contain_busy_i || (hold_q && (ob_discard_i || !aged));
+      down_seen_q <= (down_seen_q && !contain_busy_i) || !port_status_o.dl_active;
       if (contain_busy_i) begin
         age_q <= '0;
       end else if (hold_q && !aged) begin
@@ -266,7 +277,7 @@ module onx_port_host
       .tag_b_valid_o(tag_b_valid_o),
       .tag_b_ready_i(tag_b_ready_i),
       .tag_b_o(tag_b_o),
-      .contain_i(contained_i),
+      .contain_i(refuse),
       .tag_idle_o(tag_idle_o),
       .err_valid_o(tag_err_valid_o),
       .err_o(tag_err_o),
@@ -341,7 +352,7 @@ module onx_port_host
       .aresetn_i(aresetn_i),
       .test_mode_i(test_mode_i),
       .restart_i(h_restart_i),
-      .contain_i(contained_i),
+      .contain_i(refuse),
       .h_cpl_valid_i(h_cpl_valid_i),
       .h_cpl_ready_o(h_cpl_ready_o),
       .h_cpl_i(h_cpl_i),
@@ -439,6 +450,6 @@ module onx_port_host
 
   assign unused_events = ^{tag_evt_timeout, tag_evt_unexpected, tag_evt_retry, tag_evt_err_lost};
 
-  `ONX_ASSERT(ready_only_uncontained_a, aclk_i, aresetn_i, port_ready_o |-> !contained_i)
+  `ONX_ASSERT(refused_offers_dropped_a, aclk_i, aresetn_i, refuse |-> !ob_p_data_valid_i && !ob_np_valid)
 
 endmodule

@@ -257,8 +257,8 @@ Weaknesses found by tests, proofs or reasoning:
 - A request accepted after a containment release waits at the outbound queue inputs until the link side
   has answered the containment and the discard of what the containment left there has ended, and at least
   8 host cycles after that answer, in which the discard flag crosses back through a synchronizer of the
-  same depth. If the data link goes down again without a containment in that time, the request waits until
-  the link is back or a containment answers it, and later writes wait behind a held write.
+  same depth. A held write stops later writes to every port in the AXI slave's shared posted stage until
+  the hold ends.
 - Completions are held at the outbound queue input while the discard outlasts its cause. The hold reaches
   the host side before the completion of any read taken after the data link became active only because
   such a read crosses the inbound queue first, through synchronizers of the same depth. No assertion checks
