@@ -105,6 +105,8 @@ run_one() {
     return 1
   fi
   for build in "$copy"/build/*/; do
+    # the top-level tests keep their run folders apart from the coverage build they use
+    ls "$build" | grep -qv '^run_' || continue
     if [ ! -e "$build/build.stamp" ]; then
       echo "$id: does not build"
       return 0

@@ -20,6 +20,7 @@ CASES = {
                           "test_trigger_while_payload_handed_over_late_release"],
     "tb_contain_clear": ["test_clear_after_link_trigger"],
     "tb_contain_second": ["test_second_software_trigger_while_link_down", "test_link_down_while_link_down"],
+    "tb_release_sweep": ["test_release_offsets_dead_link", "test_release_link_returns"],
 }
 
 # open design faults, each with its reason
@@ -29,3 +30,8 @@ XFAIL = {}
 @pytest.mark.parametrize("module, name", list(case_params(CASES, XFAIL)))
 def test_release(module, name):
     run(module, tests=[name])
+
+
+@pytest.mark.parametrize("build", ["default", "ports1_tags32_mps128"])
+def test_release_dead_link(build):
+    run("tb_release_dead_link", build=build, tests=["test_quick_release_dead_link"])
