@@ -152,8 +152,11 @@ Top-level suites
        while a TLP crawls onto a slow PHY or at random moments of traffic, the link down after L2/L3
        Ready, which logs no error, a containment cleared one host cycle after a link-side trigger, swept
        across the clock phases, a trigger swept across the hand-over of an inbound write's payload to
-       ``m_axi``, and endpoint reads sent as soon as the data link returns after a release or a link
-       restart, alone and beside traffic, whose completions must all arrive in address order.
+       ``m_axi``, endpoint reads sent as soon as the data link returns after a release or a link
+       restart, alone and beside traffic, whose completions must all arrive in address order, and MMIO
+       and configuration requests taken around a release 3 to 32 host cycles after the trigger, with a
+       link that never trains again or trains after up to 4 µs and traffic to port 1 beside them, on the
+       default and the one-port build.
    * - ``test_rules_top``
      - A configuration write entering between the TLPs of a multi-TLP read, window bases with bits below
        ``SIZE`` set, received messages that the table does not name, a read after a release while the

@@ -21,6 +21,7 @@ CASES = {
     "tb_contain_clear": ["test_clear_after_link_trigger"],
     "tb_contain_second": ["test_second_software_trigger_while_link_down", "test_link_down_while_link_down"],
     "tb_release_sweep": ["test_release_offsets_dead_link", "test_release_link_returns"],
+    "tb_release_link_disable": ["test_link_disable_during_release_hold"],
 }
 
 # open design faults, each with its reason
