@@ -59,6 +59,38 @@ class Held(list):
         self.active = False
 
 
+
+def start_write(master, address, beats, awid, size, event, lock=0):
+    """The AW of an INCR burst of the given beats for cocotbext-axi's write master, with the command
+    that matches its B and sets event, so bursts driven on its channels keep its response tracking."""
+    aw = master.aw_channel._transaction_obj()
+    aw.awid = awid
+    aw.awaddr = address
+    aw.awlen = len(beats) - 1
+    aw.awsize = size
+    aw.awburst = AxiBurstType.INCR
+    aw.awlock = lock
+    aw.awcache = 0b0011
+    aw.awprot = AxiProt.NONSECURE
+    aw.awqos = 0
+    aw.awregion = 0
+    aw.awuser = 0
+    master.active_id[awid] += 1
+    master.tag_context_manager.start_cmd(
+        awid, AxiWriteRespCmd(address, len(beats), size, len(beats), AxiProt.NONSECURE, [len(beats)], event))
+    return aw
+
+
+async def send_beats(master, beats):
+    for index, (data, strobe) in enumerate(beats):
+        w = master.w_channel._transaction_obj()
+        w.wdata = data
+        w.wstrb = strobe
+        w.wlast = index == len(beats) - 1
+        w.wuser = 0
+        await master.w_channel.send(w)
+
+
 class Harness:
     """Environment, reference model and scoreboard of one top-level test."""
 
@@ -249,31 +281,11 @@ class Harness:
         master = self.axi.write_if
         await master.wait()
         event = cocotb.triggers.Event()
-        aw = master.aw_channel._transaction_obj()
-        aw.awid = awid
-        aw.awaddr = address
-        aw.awlen = len(beats) - 1
-        aw.awsize = size
-        aw.awburst = AxiBurstType.INCR
-        aw.awlock = lock
-        aw.awcache = 0b0011
-        aw.awprot = AxiProt.NONSECURE
-        aw.awqos = 0
-        aw.awregion = 0
-        aw.awuser = 0
         master.in_flight_operations += 1
         master._idle.clear()
-        master.active_id[awid] += 1
-        master.tag_context_manager.start_cmd(
-            awid, AxiWriteRespCmd(address, len(beats), size, len(beats), AxiProt.NONSECURE, [len(beats)], event))
+        aw = start_write(master, address, beats, awid, size, event, lock)
         await master.aw_channel.send(aw)
-        for index, (data, strobe) in enumerate(beats):
-            w = master.w_channel._transaction_obj()
-            w.wdata = data
-            w.wstrb = strobe
-            w.wlast = index == len(beats) - 1
-            w.wuser = 0
-            await master.w_channel.send(w)
+        await send_beats(master, beats)
         await event.wait()
         return event.data
 

@@ -5,16 +5,14 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import Event, RisingEdge, Timer, with_timeout
 from cocotbext.pcie.core.tlp import Tlp
-from cocotbext.axi import AxiBurstType, AxiResp
-from cocotbext.axi.axi_master import AxiWriteRespCmd
-from cocotbext.axi.constants import AxiProt
+from cocotbext.axi import AxiResp
 
 import ref_contain as rc
 import ref_model as rm
 from phy import tlp_class
 from ref_contain import ContainScoreboard
 from scoreboard import now_ns
-from tb_common import Harness, burst_beats
+from tb_common import Harness, burst_beats, start_write
 
 OKAY = AxiResp.OKAY
 SLVERR = AxiResp.SLVERR
@@ -227,23 +225,9 @@ class WriteStream:
     async def issue(self, address, beats, awid=0, size=5):
         master = self.master
         event = Event()
-        aw = master.aw_channel._transaction_obj()
-        aw.awid = awid
-        aw.awaddr = address
-        aw.awlen = len(beats) - 1
-        aw.awsize = size
-        aw.awburst = AxiBurstType.INCR
-        aw.awlock = 0
-        aw.awcache = 0b0011
-        aw.awprot = AxiProt.NONSECURE
-        aw.awqos = 0
-        aw.awregion = 0
-        aw.awuser = 0
         master.in_flight_operations += 1
         master._idle.clear()
-        master.active_id[awid] += 1
-        master.tag_context_manager.start_cmd(
-            awid, AxiWriteRespCmd(address, len(beats), size, len(beats), AxiProt.NONSECURE, [len(beats)], event))
+        aw = start_write(master, address, beats, awid, size, event)
         self.bursts.append(list(beats))
         self.change.set()
         await master.aw_channel.send(aw)

@@ -3,14 +3,11 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.triggers import Event, RisingEdge, Timer
-from cocotbext.axi import AxiBurstType
-from cocotbext.axi.axi_master import AxiWriteRespCmd
-from cocotbext.axi.constants import AxiProt
 
 import ref_model as rm
 from env import PORT_CTRL_ENABLE, PORT_CTRL_PERST_RELEASE
 from scoreboard import now_ns
-from tb_common import burst_beats
+from tb_common import burst_beats, send_beats, start_write
 from tb_contain_common import CONTAIN_CTRL, CONTAIN_STATUS, PORT_STATUS, ContainHarness, CreditHold
 
 PORT_CTRL = 0x000
@@ -177,30 +174,9 @@ class Writer:
                 self.wake.clear()
                 await self.wake.wait()
             address, beats, awid, size, event = self.commands.popleft()
-            aw = master.aw_channel._transaction_obj()
-            aw.awid = awid
-            aw.awaddr = address
-            aw.awlen = len(beats) - 1
-            aw.awsize = size
-            aw.awburst = AxiBurstType.INCR
-            aw.awlock = 0
-            aw.awcache = 0b0011
-            aw.awprot = AxiProt.NONSECURE
-            aw.awqos = 0
-            aw.awregion = 0
-            aw.awuser = 0
-            master.active_id[awid] += 1
-            command = AxiWriteRespCmd(address, len(beats) << size, size, len(beats), AxiProt.NONSECURE, [len(beats)],
-                                      event)
-            master.tag_context_manager.start_cmd(awid, command)
+            aw = start_write(master, address, beats, awid, size, event)
             await master.aw_channel.send(aw)
-            for index, (data, strobe) in enumerate(beats):
-                w = master.w_channel._transaction_obj()
-                w.wdata = data
-                w.wstrb = strobe
-                w.wlast = index == len(beats) - 1
-                w.wuser = 0
-                await master.w_channel.send(w)
+            await send_beats(master, beats)
 
 
 def sparse_beats(rng, count):
