@@ -95,7 +95,9 @@ then its case. A row whose test has not landed says so.
      - 32 writes of 128 beats were accepted to one port, and a write to a port without posted credits blocked
        the shared W channel for every port.
      - containment bound violated
-     - An AW is accepted only with space reserved for its whole burst, so W never waits on a link.
+     - An AW is accepted only with space reserved for its whole burst, so W never waits on a link. The AXI
+       slave still accepts an AW before the reservation at dispatch, so with the queue full behind
+       withheld credits one further AW can make W wait (listed among the known issues).
      - ``axi_slv`` test_reservation and test_contain_write. Top level: ``top`` test_contain
        test_link_down_w_half_starved
    * - R11

@@ -131,7 +131,9 @@ Targets and features not met or not built:
   not made because no synthesis of the current default build finished, so there is no breakdown by macro
   and cell leakage, internal, switching and clock-network power either.
 - Timing after placement is known for 12 of the 17 pieces of `make pnr` (listed in the test plan with their
-  figures), which close at both corners. `cpl`, `axi_slv` and `tag` are refused for size (see below).
+  figures), which close at both corners. The latest RTL change, the refusal after a containment release,
+  is in `onx_port_host`, `onx_port`, `onx_top` and the AXI slave, none of which is in a closed piece, so
+  those layouts stand for the current RTL. `cpl`, `axi_slv` and `tag` are refused for size (see below).
   `ord_ib_queue` and `ord_ob_queue` stopped in clock tree synthesis at their first attempt: hold repair
   reached the flow's buffer limit at 6,862 and 6,685 buffers with -322.1 and -290.3 ps left at the write data
   pins of their RAM macros. In `ord_ib_queue` the piece's inputs feed those pins directly, so much of that
@@ -258,7 +260,22 @@ Weaknesses found by tests, proofs or reasoning:
   has answered the containment and the discard of what the containment left there has ended, and at least
   8 host cycles after that answer, in which the discard flag crosses back through a synchronizer of the
   same depth. A held write stops later writes to every port in the AXI slave's shared posted stage until
-  the hold ends.
+  the hold ends. With a queue full of sparse writes behind withheld credits, the hold lasted 1,060 host
+  cycles after the data link was active again and held port 1's writes for up to 1,017 cycles
+  (`tb_release_link_disable`). The specification gives no bound for this wait.
+- After a release the port refuses until the host has seen its data link go down and become active again.
+  A containment always takes the data link down, so it is always seen, but should the status crossing miss
+  it the refusal ends only with the hold. No test makes the crossing miss it.
+- The reference model has no notion of a port that refuses after a release, so the release cases with a
+  dead or returning link (`tb_release_dead_link`, `tb_release_sweep`, `tb_release_link_disable`) check
+  their responses against their own rules from the specification rather than the scoreboard.
+- The AXI slave accepts an AW before it reserves the burst's space in the port's posted queue, at dispatch a
+  few cycles later. With the queue full behind withheld posted credits, a further AW to that port is
+  accepted, two W beats enter the input register and `s_axi_wready_o` then stays low until the space comes
+  or the outbound stall contains the port (seen for about 11,700 host cycles, until the case's own trigger,
+  while setting up `tb_release_link_disable`, which works around it). Later writes to every port wait behind it. The
+  interface specification (Ordering and limits) says such an AW is not accepted and that W never waits on
+  a link, which the design review's row R10 also claims. No case of the suites fails on it.
 - Completions are held at the outbound queue input while the discard outlasts its cause. The hold reaches
   the host side before the completion of any read taken after the data link became active only because
   such a read crosses the inbound queue first, through synchronizers of the same depth. No assertion checks
@@ -266,8 +283,8 @@ Weaknesses found by tests, proofs or reasoning:
   while the discard lasts are now held and sent on the new link, where before they were discarded. Telling
   them apart would need a flush at a link down without containment.
 - The outbound queue accepts a withdrawn offer on its inputs, because it does not see containment. The rule
-  that an offer is withdrawn only while the port is contained or the queue restarts is checked in the AXI
-  slave and the tracker that make the offers.
+  that an offer is withdrawn only while the port refuses or the queue restarts is checked in the AXI slave
+  and the tracker that make the offers.
 - The inbound discard after a containment ends on a restart that the link side marks as owed at each
   containment it sees. That the mark is paid only by a real link down rests on the link side keeping the
   data link inactive until the PHY has dropped and retrained, which no proof covers. A second containment
