@@ -187,7 +187,7 @@ module tb_r_bound
       .host_cfg_i          (host_cfg_t'(host_cfg)),
       .port_cfg_i          (port_cfg_a),
       .port_ready_i        (port_ready_a),
-      .contain_i           (contain_a),
+      .refuse_i            (contain_a),
       .ob_restart_i        (ob_restart_a),
       .ob_p_data_valid_o   (ob_p_data_valid_a),
       .ob_p_data_ready_i   (ob_p_data_ready_a),
