@@ -607,7 +607,7 @@ reset of one side must not change what the other side samples. The restart of th
 while both sides are stopped.
 
 ``make pnr`` lays the block out with the OpenROAD flow on ASAP7 from ``syn/config.mk`` and
-``syn/onx_top.sdc``, the same files ``make synth`` uses. The default build is about a million cells after
+``syn/onx_top.sdc``, the same files ``make synth`` uses. The default build is about 1.1 million cells after
 synthesis, so it is laid out in pieces, each a unit of the block at its default parameters or a reduced
 build of one. A piece over 45,000 cells after synthesis is refused before placement, as ``cpl``,
 ``axi_slv`` and ``tag`` are, so those units have no layout. ``make pnr PIECE=name`` runs one piece into ``build/pnr/name``.

@@ -100,8 +100,8 @@ differs between them.
 | Link-clock flops behind a closed gate in an L1.2 residency test | at least 95% | 97.2% of 21,886 flop bits (the flops of RAM arrays, on clocks of their own, are not counted) | `make test` (`dv/top` test_pm_residency) |
 | Power in the L1.2 residency test against full traffic (OpenSTA report_power, slow corner) | at most 3% | 56.9 mW against 79.2 mW, 72% (missed, measured on an earlier netlist without the host-clock gates and with inbound writes alone as full traffic) | `make activity`, `make power` |
 | Response bound after a containment trigger, worst case over the containment tests | at most 2,000 host cycles | 1,067 cycles, with 896 owed R beats and 896 owed W beats (the most the block accepts). The same-ID case waits for the other target first (see Known issues) | `make test` (`dv/top` test_contain) |
-| Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +222.5 ps (29 logic levels), +272.3 ps (28 levels), +13,789.6 ps, on an earlier netlist | `make synth sta` |
-| Cells and area of the default build | none | 997,319 cells, 170,227 µm² including the RAM macros, on an earlier netlist | `make synth` |
+| Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +367.7 ps (29 logic levels), +172.1 ps (33 levels), +13,775.2 ps, on the RTL before the release refusal | `make synth sta` |
+| Cells and area of the default build | none | 1,119,733 cells, 181,769 µm² including the RAM macros, on the RTL before the release refusal | `make synth` |
 | Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 12 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `regs`, `err` (15,424 cells, in 15 minutes), `ord_ib_dispatch` (18,536 cells, in 17 minutes) and `axi_mst` (29,014 cells, in 42 minutes). `cpl`, `axi_slv` and `tag` are refused for size (63,523, 90,184 and 114,447 cells), `ord_ib_queue` and `ord_ob_queue` stopped in clock tree synthesis on hold | `make pnr` |
 | Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (290 cases passed, 1 expected failure) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
@@ -112,8 +112,8 @@ differs between them.
 The activity of the power figures now comes from each test's own steady window (`make activity WINDOW=1`):
 20 µs of L1.2 residency in `tb_pm_residency`, and 10 µs of `tb_power` test_full_traffic, which runs inbound
 writes, reads and MSI with outbound MMIO writes and reads on both ports at once and keeps each link direction
-at least 80% busy (94% to 95% measured). Both windows were recorded, but no synthesis of the current RTL
-finished, so the power figure above is still the earlier one. The model checks ran with two checker threads
+at least 80% busy (94% to 95% measured). Both windows were recorded, but `make power` was not run on the
+new netlist, so the power figure above is still the earlier one. The model checks ran with two checker threads
 (`MODEL_THREADS=2 make model`) on a shared machine.
 
 ## Known issues
@@ -128,8 +128,8 @@ Targets and features not met or not built:
   21.9 mW of it in the ASAP7 RAM macro models, which have no power-down or retention mode. That alone is 30%
   of the full-traffic figure, so the target cannot be met without powering the RAMs down. The third
   measurement, on a netlist with the host-clock gates and over the activity windows described above, was
-  not made because no synthesis of the current default build finished, so there is no breakdown by macro
-  and cell leakage, internal, switching and clock-network power either.
+  not made, because `make power` was not run on the new netlist, so there is no breakdown by macro and cell
+  leakage, internal, switching and clock-network power either.
 - Timing after placement is known for 12 of the 17 pieces of `make pnr` (listed in the test plan with their
   figures), which close at both corners. The latest RTL change, the refusal after a containment release,
   is in `onx_port_host`, `onx_port`, `onx_top` and the AXI slave, none of which is in a closed piece, so
@@ -143,30 +143,13 @@ Targets and features not met or not built:
   `ord_ib_dispatch` and `axi_mst`) were read again with the SDC of that time in OpenSTA on their synthesized
   netlists, without error. That check wrongly stopped on the write pins of two-clock RAM macros, which none of
   the closed pieces holds (it stopped `ord_ib_queue`), and now gives those pins their write clock's domain.
-- The timing figures above predate the latest cuts. Synthesized alone with Yosys and mapped to ASAP7
-  cells, `onx_port` no longer shows the outbound arbiter into the transmit credit counts of `onx_fc` or
-  the inbound clearance publish above 20 levels. The receive consume and flush into `onx_fc` (22 to 23
-  levels), the inbound non-posted clearance into the dispatcher (22) and the outbound strobe path (21 to
-  22) come down from 25. The outbound queue's host-side write ready (25) and the inbound queue's host side
-  into the dispatcher ring (25 to 26) are now cut, with a stage behind a registered ready in the queue and
-  a registered decision into the ring, but `onx_port` has not been synthesized again. In Yosys gates the
-  outbound queue alone goes from 40 to 28 levels into its crossings' ready, and the inbound queue with the
-  dispatcher from 41 levels into the ring's completion counts to 22 into the new decision register. Mapped
-  to ASAP7 alone, the outbound queue's host inputs end at the stage after at most 6 cells, where they ran
-  12 cells into the crossings' ready, and the ring's decision is 11 cells from the inbound queue's
-  restart. The free word count to the AXI slave grew from 11 to 13 cells. The retire to the slot table is
-  now applied a cycle later, and measured in Yosys gates (`synth -flatten -noabc; ltp -noff`)
-  `onx_ord_cpl_deliver` goes from 42 to 27 levels. In `onx_tag` at 32 slots the all-free flag is now a
-  register and the allocator's ring count is chosen among precomputed cases, so the path from the free
-  count through the width switch into the allocator goes from 43 levels to 19. The unit's worst path is
-  now 40 levels in `onx_tag_rbeat`, from the release compare of its walk into the read FIFO's count. None
-  of this is retimed with `make synth sta`.
-- `make synth` of the full build has not finished for the current RTL. The flow's ABC mapping of the flat
-  `onx_tag` ran for more than an hour per port. The tracker's modules now keep their hierarchy in synthesis
-  and read the slot table through a read module of packed vectors, and the synthesis step of the `tag`
-  piece maps the unit alone at 256 tags in 28 minutes (298,014 cells) on a shared machine, with the
-  simulator's C++ of the tag bench 14.5% larger. The slot table is still one module of 128,143 cells,
-  which takes about 9 minutes of that, and the full build with two ports was not run.
+- The slack figures above are before placement, from `make synth sta` on the RTL before the release
+  refusal, which adds a gate or two per port between the containment state and the AXI slave. The worst
+  AXI-clock path is 33 levels from the tracker's timeout scan into the slot table's release fields, and the
+  worst link-clock path 29 levels from the link power state into a read gate of the completion data RAM.
+  `make synth` took 95 minutes on one core, 50 in Yosys (70% of that in ABC) and 44 while the flow read the
+  SDC, whose crossing checks walk the netlist, and `make sta` read it for as long again. Those checks passed
+  on the full build. The unbuffered reset nets show slew violations before placement.
 - A unit laid out alone launches its inputs 5% of a period after the ideal clock edge, while its
   capturing flops sit behind the unit's own propagated tree, so most of the hold repair on its inputs is
   skew that the top's shared tree does not have. `err` needs over 3,300 hold buffers for it and is repaired
@@ -178,8 +161,8 @@ Targets and features not met or not built:
   no layout. Laying them out needs pieces made of their submodules.
 - From X, the MMIO test on the gate-level netlist is kept as an expected failure of `make gatesim`. The
   AXI slave's decode stages and the RAM macro wrappers' read flag, which let X reach the posted-write
-  reservation counter, are now reset, but no gate-level netlist of the current RTL finished synthesis, so the
-  test has not been run on one.
+  reservation counter, are now reset, but the reduced build was not synthesized again from the current RTL,
+  so the test has not been run on such a netlist.
 - The tag slot-table proof is bounded at 12 cycles. k-induction with the harness's list invariants did not
   close with smtbmc (yices, boolector, bitwuzla) or abc pdr within 10 to 16 minutes each, so those
   invariants are checked only in the simulation twin. The asynchronous FIFO proof is bounded at 40 steps of
@@ -304,11 +287,11 @@ Weaknesses found by tests, proofs or reasoning:
 - The case of a link down soon after link up (`test_link_down_while_link_down`) cannot see the port's
   data link state. From 7 link cycles after link up until the endpoint model's data link is active, it
   accepts a containment or none.
-- The SDC's checks of cross-clock endpoints and synchronizer inputs run on the pieces of `make pnr` only,
-  where `pm` and `err` contain crossings. `onx_port` and the top are not a piece, and no synthesis of the
-  full build has finished, so their crossings are checked by reading the RTL. The skew test of the
-  always-on crossing (`dv/unit/pm` test_aon_crossing_skew) makes two synchronized bits resolve a cycle
-  apart, but cannot make the combinational glitch that the SDC check now excludes.
+- The SDC's checks of cross-clock endpoints and synchronizer inputs ran on the pieces of `make pnr`, where
+  `pm` and `err` contain crossings, and on the netlist of the full build (`make synth sta`), all without
+  error. The skew test of the always-on crossing (`dv/unit/pm` test_aon_crossing_skew) makes two
+  synchronized bits resolve a cycle apart, but cannot make the combinational glitch that the SDC check now
+  excludes.
 - Two top-level cases reach their fault only with a physical-layer model set up for them: the release with
   B owed (`test_release_while_b_owed`) needs an endpoint that repeats its InitFC every 2,000 link cycles,
   and the read after a release (`test_read_after_release_while_discarding`) a link that trains in 24 link
