@@ -103,11 +103,11 @@ differs between them.
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +367.7 ps (29 logic levels), +172.1 ps (33 levels), +13,775.2 ps, on the RTL before the release refusal | `make synth sta` |
 | Cells and area of the default build | none | 1,119,733 cells, 181,769 µm² including the RAM macros, on the RTL before the release refusal | `make synth` |
 | Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 12 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `regs`, `err` (15,424 cells, in 15 minutes), `ord_ib_dispatch` (18,536 cells, in 17 minutes) and `axi_mst` (29,014 cells, in 42 minutes). `cpl`, `axi_slv` and `tag` are refused for size (63,523, 90,184 and 114,447 cells), `ord_ib_queue` and `ord_ob_queue` stopped in clock tree synthesis on hold | `make pnr` |
-| Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (290 cases passed, 1 expected failure) | `make coverage` |
+| Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (295 cases passed, 1 expected failure) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
-| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | every one killed, proved equivalent or waived (at most two) | 41 rows: 29 killed in one `make mutants` of the two-core CI run below, 4 proved equivalent with eqy (M19, M25, M34 and M40, with `MUTANT_EQY=1`, on the current RTL of their modules), M13 and M27 waived, and the lines of M07, M11, M14, M22, M28 and M36 rewritten by later changes (35 live rows) | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME on two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 31.7 minutes: setup 12 s, lint 18 s, elab 97 s, coverage 1,516 s (21 minutes of cases after the model builds), formal 65 s, mutants 196 s, with a layout running on the other cores throughout | `make ci` |
+| Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | every one killed, proved equivalent or waived (at most two) | 42 rows: 30 killed in one `make mutants` of the two-core CI run below, 4 proved equivalent with eqy (M19, M25, M34 and M40, with `MUTANT_EQY=1`, on the current RTL of their modules), M13 and M27 waived, and the lines of M07, M11, M14, M22, M28 and M36 rewritten by later changes (36 live rows) | `make mutants` |
+| `.ci/run` from a clean clone with an empty HOME on two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 48.5 minutes: setup 15 s, lint 28 s, elab 153 s, coverage 2,264 s (30.5 minutes of cases after the model builds), formal 89 s, mutants 362 s, with `make sta` of the full build running on the other cores for the first 32 minutes | `make ci` |
 
 The activity of the power figures now comes from each test's own steady window (`make activity WINDOW=1`):
 20 µs of L1.2 residency in `tb_pm_residency`, and 10 µs of `tb_power` test_full_traffic, which runs inbound
