@@ -335,16 +335,16 @@ The outbound arbiter flushes its queues by draining every head without sending i
 ordering and stamp logic and without spending credits. It drains both on containment and whenever the data
 link is not active, so writes queued when software takes the link down (Link Disable, Secondary Bus Reset
 or a cleared ``PORT_CTRL.ENABLE``) never reach the endpoint after it comes back. Non-posted requests drained
-this way stay open in ``onx_tag`` and end by completion timeout. Requests accepted after a release are held
-at the queue inputs until that drain has ended, so they are neither refused nor drained with the old
-entries. The hold lasts until the link side has answered the containment and 8 host cycles more, which
-covers the drain flag that crosses back beside the answer. A containment always takes the data link down, but
-the host sees that a few cycles late, and the AXI slave routes a request a few cycles after taking it. So
-from the release until the host has seen the data link go down and become active again, the port refuses
-as a contained port does: the slave drops its posted bursts with an error response and ``onx_tag`` and the
-completion deliverer take the refusal as their containment, so the tracker answers the port's non-posted
-requests with one. No held write stops the slave's posted stage, which every port shares, and a link that
-never trains again holds no request. A completion is held the same way once the drain
+this way stay open in ``onx_tag`` and end by completion timeout. Requests that reach the port once its data
+link is active again after a release are held at the queue inputs until that drain has ended, so they are
+neither refused nor drained with the old entries. The hold lasts until the link side has answered the containment and 8 host cycles more, which
+covers the drain flag that crosses back beside the answer. Before that, a containment always takes the data
+link down, but the host sees that a few cycles late, and the AXI slave routes a request a few cycles after
+taking it. So from the release until the host has seen the data link go down and become active again, the
+port refuses as a contained port does: the slave drops its posted bursts with an error response, and
+``onx_tag`` and the completion deliverer take the refusal as their containment, so the tracker answers the
+port's non-posted requests with one. No held write stops the slave's posted stage, which every port shares,
+and a link that never trains again holds no request. A completion is held the same way once the drain
 outlasts the containment and the data link down that caused it, because it may answer a read taken on the
 new link. On containment the completion builder drops whole every completion it planned before and starts
 none until they are gone, and the queue aborts the one it was taking, so a completion of an earlier read
