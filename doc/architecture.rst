@@ -304,9 +304,11 @@ Crossing library
 
 The RAM wrappers hold a plain array with no reset and a registered output that keeps the last word read.
 The array's write clock and the read register's clock each pass through a clock gate enabled by the
-access, and in the ASAP7 build each row of macros has its own pair of gates, because a macro model draws
-its clock power on every edge whether or not it is enabled. Like every other clock gate in the block, they
-are held open by ``test_mode_i``.
+access. In the ASAP7 build every macro has its own pair of gates, opened when its row is accessed, because
+a macro model draws its clock power on every edge whether or not it is enabled. A gate per macro sits beside
+it, where a gate per row would drive a clock net spread over the row's macros and put their clock far
+behind the flops that feed them. Like every other clock gate in the block, they are held open by
+``test_mode_i``.
 ``onx_pulse_sync`` uses a four-phase handshake and, after a source reset, first completes a handshake on a
 separate flush line so a request from before the reset cannot merge with a new one. ``onx_cfg_sync`` sends a
 held word through it and sends again after either reset.

@@ -70,60 +70,63 @@ module onx_ram_macro_rf #(
   // macro array
   for (genvar row = 0; row < ROWS; row++) begin : gen_row
     logic row_write, row_read;
-    logic row_wclk, row_rclk;
 
     assign row_write = we_i && write_row == ROW_WIDTH'(row);
     assign row_read  = re_i && read_row == ROW_WIDTH'(row);
 
-    // Each row's clocks run only in the cycles it is accessed, because the macro draws its full
-    // clock power on every edge whether enabled or not.
-    onx_clk_gate u_write_gate (
-        .clk_i    (wclk_i),
-        .en_i     (row_write),
-        .test_en_i(test_mode_i),
-        .clk_o    (row_wclk)
-    );
-
-    onx_clk_gate u_read_gate (
-        .clk_i    (rclk_i),
-        .en_i     (row_read),
-        .test_en_i(test_mode_i),
-        .clk_o    (row_rclk)
-    );
-
     for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
+      logic tile_wclk, tile_rclk;
+
+      // Each tile's clocks run only in the cycles its row is accessed, because the macro draws its
+      // full clock power on every edge whether enabled or not. A gate per tile sits beside its macro,
+      // so the gated clock is not a net spread over the tiles of a row, whose delay puts the macro's
+      // clock far behind the ungated flops that feed it.
+      onx_clk_gate u_write_gate (
+          .clk_i    (wclk_i),
+          .en_i     (row_write),
+          .test_en_i(test_mode_i),
+          .clk_o    (tile_wclk)
+      );
+
+      onx_clk_gate u_read_gate (
+          .clk_i    (rclk_i),
+          .en_i     (row_read),
+          .test_en_i(test_mode_i),
+          .clk_o    (tile_rclk)
+      );
+
       if (MACRO == 0) begin : gen_32x46
         fakeregfile_32x46 u_macro (
-            .wclk     (row_wclk),
+            .wclk     (tile_wclk),
             .wen_in   (row_write),
             .waddr_in (write_index),
             .wdata_in (wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
-            .rclk     (row_rclk),
+            .rclk     (tile_rclk),
             .ren_in   (row_read),
             .raddr_in (read_index),
             .rdata_out(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end else if (MACRO == 1) begin : gen_64x64
         fakeregfile_64x64 u_macro (
-            .wclk     (row_wclk),
+            .wclk     (tile_wclk),
             .wen_in   (row_write),
             .waddr_in (write_index),
             .wdata_in (wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
-            .rclk     (row_rclk),
+            .rclk     (tile_rclk),
             .ren_in   (row_read),
             .raddr_in (read_index),
             .rdata_out(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end else begin : gen_128x64
         fakeregfile_128x64 u_macro (
-            .wclk     (row_wclk),
+            .wclk     (tile_wclk),
             .wen_in   (row_write),
             .waddr_in (write_index),
             .wdata_in (wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
-            .rclk     (row_rclk),
+            .rclk     (tile_rclk),
             .ren_in   (row_read),
             .raddr_in (read_index),
             .rdata_out(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])

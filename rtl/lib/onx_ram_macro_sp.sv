@@ -40,23 +40,26 @@ module onx_ram_macro_sp #(
   // macro array
   for (genvar r = 0; r < ROWS; r++) begin : gen_row
     logic row_enable;
-    logic row_clk;
 
     assign row_enable = en_i && row == ROW_WIDTH'(r);
 
-    // the row's clock runs only in the cycles it is accessed, because the macro draws its full
-    // clock power on every edge whether enabled or not
-    onx_clk_gate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (row_enable),
-        .test_en_i(test_mode_i),
-        .clk_o    (row_clk)
-    );
-
     for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
+      logic tile_clk;
+
+      // Each tile's clock runs only in the cycles its row is accessed, because the macro draws its full
+      // clock power on every edge whether enabled or not. A gate per tile sits beside its macro, so the
+      // gated clock is not a net spread over the tiles of a row, whose delay puts the macro's clock far
+      // behind the ungated flops that feed it.
+      onx_clk_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (row_enable),
+          .test_en_i(test_mode_i),
+          .clk_o    (tile_clk)
+      );
+
       if (MACRO_WIDTH == 64) begin : gen_256x64
         fakeram_256x64 u_macro (
-            .clk    (row_clk),
+            .clk    (tile_clk),
             .ce_in  (row_enable),
             .we_in  (we_i),
             .addr_in(index),
@@ -65,7 +68,7 @@ module onx_ram_macro_sp #(
         );
       end else begin : gen_256x128
         fakeram_256x128 u_macro (
-            .clk    (row_clk),
+            .clk    (tile_clk),
             .ce_in  (row_enable),
             .we_in  (we_i),
             .addr_in(index),
