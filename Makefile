@@ -64,12 +64,15 @@ gatesim:
 	  $(PYTHON) -m pytest -q -p no:cacheprovider dv/gate/gate_suite.py
 
 # Layout of the block in pieces with the OpenROAD flow, outside CI. The default build is far too large for
-# one layout, so each piece is a unit or a reduced build, at most PNR_MAX_CELLS cells after synthesis. A
-# piece is its top module, the domain of a plain clk_i (CLOCK=), flow settings of its own (NAME=value) and
-# parameter name-value pairs. make pnr PIECE=name runs one.
-PNR_MAX_CELLS ?= 45000
+# one layout, so each piece is a unit, a reduced build of one or, for the units past the limit at every
+# size, one of their submodules, at most PNR_MAX_CELLS cells after synthesis. A piece is its top module, the
+# domain of a plain clk_i (CLOCK=), flow settings of its own (NAME=value) and parameter name-value pairs.
+# make pnr PIECE="name ..." runs some.
+PNR_MAX_CELLS ?= 40000
 PNR_PIECES := msg ord_cpl_deliver pm fc dll_rx ord_rx_filter ord_ob_arb err ord_ib_dispatch ord_ob_queue \
-  ord_ib_queue axi_mst dll_tx cpl regs axi_slv tag
+  ord_ib_queue axi_mst dll_tx regs cpl_port tag_table tag_alloc tag_cpl tag_rbeat tag_timeout tag_err \
+  axi_slv_cfg axi_slv_decode axi_slv_track axi_slv_rd_path axi_slv_wr_disp axi_slv_wr_data axi_slv_root \
+  axi_slv_err axi_slv_merge_req axi_slv_merge_r axi_slv_merge_b
 PNR_fc := onx_fc
 PNR_dll_rx := onx_dll_rx CLOCK=link
 PNR_dll_tx := onx_dll_tx CLOCK=link
@@ -84,10 +87,28 @@ PNR_ord_ib_dispatch := onx_ord_ib_dispatch
 PNR_ord_ob_queue := onx_ord_ob_queue
 PNR_ord_ib_queue := onx_ord_ib_queue
 PNR_axi_mst := onx_axi_mst
-PNR_cpl := onx_cpl
 PNR_regs := onx_regs
-PNR_axi_slv := onx_axi_slv
-PNR_tag := onx_tag NUM_TAGS 32
+# units over the size limit, by their submodules
+PNR_cpl_port := onx_cpl_port CLOCK=host
+PNR_tag_table := onx_tag_table CLOCK=host NUM_TAGS 32
+PNR_tag_alloc := onx_tag_alloc CLOCK=host NUM_TAGS 32
+# the slot table reaches tag_cpl and tag_timeout through their ports, 5,157 and 2,335 pins, which need a
+# larger die
+PNR_tag_cpl := onx_tag_cpl CLOCK=host NUM_TAGS 64 CORE_UTILIZATION=24
+PNR_tag_rbeat := onx_tag_rbeat CLOCK=host NUM_TAGS 32
+PNR_tag_timeout := onx_tag_timeout CLOCK=host NUM_TAGS 32 CORE_UTILIZATION=10
+PNR_tag_err := onx_tag_err CLOCK=host
+PNR_axi_slv_cfg := onx_axi_slv_cfg CLOCK=host
+PNR_axi_slv_decode := onx_axi_slv_decode CLOCK=host
+PNR_axi_slv_track := onx_axi_slv_id_track CLOCK=host
+PNR_axi_slv_rd_path := onx_axi_slv_rd_path CLOCK=host
+PNR_axi_slv_wr_disp := onx_axi_slv_wr_disp CLOCK=host
+PNR_axi_slv_wr_data := onx_axi_slv_wr_data CLOCK=host
+PNR_axi_slv_root := onx_axi_slv_root CLOCK=host
+PNR_axi_slv_err := onx_axi_slv_err CLOCK=host
+PNR_axi_slv_merge_req := onx_axi_slv_merge CLOCK=host SOURCES 2 WIDTH 148
+PNR_axi_slv_merge_r := onx_axi_slv_merge CLOCK=host SOURCES 4 WIDTH 267
+PNR_axi_slv_merge_b := onx_axi_slv_merge CLOCK=host SOURCES 5 WIDTH 10
 PNR_SPEC = $(PNR_$(PIECE))
 PNR_TOP = $(firstword $(PNR_SPEC))
 PNR_CLOCK = $(patsubst CLOCK=%,%,$(filter CLOCK=%,$(PNR_SPEC)))
@@ -96,13 +117,27 @@ PNR_PARAMS = $(filter-out $(PNR_TOP),$(foreach word,$(PNR_SPEC),$(if $(findstrin
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PIECE)
 PNR_ORFS = env -u MAKEFLAGS -u MAKELEVEL TERM=xterm $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(PNR_WORK) \
-  ONX_RTL=$(abspath $(SYNTH_RTL)) ONX_SYN=$(CURDIR)/syn ONX_CLOCK_DOMAIN=$(PNR_CLOCK) $(PNR_SETTINGS) \
+  ONX_RTL=$(abspath $(SYNTH_RTL)) ONX_SYN=$(CURDIR)/syn ONX_CLOCK_DOMAIN=$(PNR_CLOCK) NUM_CORES=$(PNR_CORES) $(PNR_SETTINGS) \
   $(if $(PNR_PARAMS),VERILOG_TOP_PARAMS="$(PNR_PARAMS)")
 
+# pieces run PNR_JOBS at a time, each into build/pnr/name.log, and the run fails if any piece fails
+# A piece of 30,000 cells takes about 10 GB in detailed routing, so the jobs are limited by memory too.
+MEM_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+PNR_JOBS ?= $(shell j=$$(( $(NPROC) / 2 )); m=$$(( $(MEM_GB) / 10 )); [ $$m -lt $$j ] && j=$$m; echo $$(( j > 1 ? j : 1 )))
+PNR_RUN = $(or $(PIECE),$(PNR_PIECES))
+PNR_RUN_JOBS = $(shell echo $$(( $(words $(PNR_RUN)) < $(PNR_JOBS) ? $(words $(PNR_RUN)) : $(PNR_JOBS) )))
+PNR_CORES ?= $(NPROC)
 pnr:
-	@status=0; for piece in $(or $(PIECE),$(PNR_PIECES)); do \
-	  $(MAKE) --no-print-directory pnr-piece PIECE=$$piece || status=1; \
-	done; exit $$status
+	@mkdir -p $(BUILD)/pnr
+	@$(MAKE) --no-print-directory -k -j$(PNR_RUN_JOBS) PNR_CORES=$$(( ($(NPROC) + $(PNR_RUN_JOBS) - 1) / $(PNR_RUN_JOBS) )) \
+	  $(addprefix pnr-run-,$(PNR_RUN)); status=$$?; \
+	  grep -h -E "^onx_[a-z0-9_]+: |^  FAIL " $(addprefix $(BUILD)/pnr/,$(addsuffix .log,$(PNR_RUN))); \
+	  exit $$status
+
+pnr-run-%:
+	@echo "pnr $* started"
+	@$(MAKE) --no-print-directory pnr-piece PIECE=$* > $(BUILD)/pnr/$*.log 2>&1; status=$$?; \
+	  echo "pnr $*: $$([ $$status -eq 0 ] && echo passed || echo "failed, see $(BUILD)/pnr/$*.log")"; exit $$status
 
 pnr-piece:
 	@test -n "$(PNR_TOP)" || { echo "unknown piece $(PIECE)"; exit 1; }

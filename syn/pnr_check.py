@@ -154,6 +154,8 @@ def main():
             failures.append(f"{cells} cells after synthesis, more than {args.max_cells}")
         if args.synth_only:
             print(f"{args.top}: {cells} cells after synthesis")
+            for failure in failures:
+                print(f"  FAIL {failure}")
             return 1 if failures else 0
 
         slack, (nets, unrouted), instances, problems = signoff(reports)
