@@ -70,7 +70,7 @@ gatesim:
 # make pnr PIECE="name ..." runs some.
 PNR_MAX_CELLS ?= 40000
 PNR_PIECES := msg ord_cpl_deliver pm fc dll_rx ord_rx_filter ord_ob_arb err ord_ib_dispatch ord_ob_queue \
-  ord_ib_queue axi_mst dll_tx regs cpl_port tag_table tag_alloc tag_cpl tag_rbeat tag_timeout tag_err \
+  ord_ib_queue axi_mst dll_tx regs cpl_port tag_table tag_alloc tag_cpl tag_rbeat tag_timeout tag_err tag_ram \
   axi_slv_cfg axi_slv_decode axi_slv_track axi_slv_rd_path axi_slv_wr_disp axi_slv_wr_data axi_slv_root \
   axi_slv_err axi_slv_merge_req axi_slv_merge_r axi_slv_merge_b
 PNR_fc := onx_fc
@@ -98,6 +98,7 @@ PNR_tag_cpl := onx_tag_cpl CLOCK=host NUM_TAGS 64 CORE_UTILIZATION=24
 PNR_tag_rbeat := onx_tag_rbeat CLOCK=host NUM_TAGS 32
 PNR_tag_timeout := onx_tag_timeout CLOCK=host NUM_TAGS 32 CORE_UTILIZATION=10
 PNR_tag_err := onx_tag_err CLOCK=host
+PNR_tag_ram := onx_ram_1r1w CLOCK=host WIDTH 257 DEPTH 256
 PNR_axi_slv_cfg := onx_axi_slv_cfg CLOCK=host
 PNR_axi_slv_decode := onx_axi_slv_decode CLOCK=host
 PNR_axi_slv_track := onx_axi_slv_id_track CLOCK=host
@@ -122,16 +123,17 @@ PNR_ORFS = env -u MAKEFLAGS -u MAKELEVEL TERM=xterm $(MAKE) --no-print-directory
 
 # pieces run PNR_JOBS at a time, each into build/pnr/name.log, and the run fails if any piece fails
 # A piece of 30,000 cells takes about 10 GB in detailed routing, so the jobs are limited by memory too.
-MEM_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+MEM_GB := $(or $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo),0)
 PNR_JOBS ?= $(shell j=$$(( $(NPROC) / 2 )); m=$$(( $(MEM_GB) / 10 )); [ $$m -lt $$j ] && j=$$m; echo $$(( j > 1 ? j : 1 )))
 PNR_RUN = $(or $(PIECE),$(PNR_PIECES))
 PNR_RUN_JOBS = $(shell echo $$(( $(words $(PNR_RUN)) < $(PNR_JOBS) ? $(words $(PNR_RUN)) : $(PNR_JOBS) )))
 PNR_CORES ?= $(NPROC)
 pnr:
 	@mkdir -p $(BUILD)/pnr
-	@$(MAKE) --no-print-directory -k -j$(PNR_RUN_JOBS) PNR_CORES=$$(( ($(NPROC) + $(PNR_RUN_JOBS) - 1) / $(PNR_RUN_JOBS) )) \
+	@$(MAKE) --no-print-directory -k -j$(PNR_RUN_JOBS) \
+	  $(if $(filter command line,$(origin PNR_CORES)),,PNR_CORES=$$(( $(NPROC) / $(PNR_RUN_JOBS) > 1 ? $(NPROC) / $(PNR_RUN_JOBS) : 1 ))) \
 	  $(addprefix pnr-run-,$(PNR_RUN)); status=$$?; \
-	  grep -h -E "^onx_[a-z0-9_]+: |^  FAIL " $(addprefix $(BUILD)/pnr/,$(addsuffix .log,$(PNR_RUN))); \
+	  grep -H -E "^onx_[a-z0-9_]+: |^  FAIL " $(addprefix $(BUILD)/pnr/,$(addsuffix .log,$(PNR_RUN))); \
 	  exit $$status
 
 pnr-run-%:
