@@ -66,8 +66,8 @@ gatesim:
 # Layout of the block in pieces with the OpenROAD flow, outside CI. The default build is far too large for
 # one layout, so each piece is a unit, a reduced build of one or, for the units past the limit at every
 # size, one of their submodules, at most PNR_MAX_CELLS cells after synthesis. A piece is its top module, the
-# domain of a plain clk_i (CLOCK=), flow settings of its own (NAME=value) and parameter name-value pairs.
-# make pnr PIECE="name ..." runs some.
+# domain of a plain clk_i (CLOCK=), flow settings of its own (NAME=value, + for a space) and parameter
+# name-value pairs. make pnr PIECE="name ..." runs some.
 PNR_MAX_CELLS ?= 40000
 PNR_PIECES := msg ord_cpl_deliver pm fc dll_rx ord_rx_filter ord_ob_arb err ord_ib_dispatch ord_ob_queue \
   ord_ib_queue axi_mst dll_tx regs cpl_port tag_table tag_alloc tag_cpl tag_rbeat tag_timeout tag_err tag_ram \
@@ -76,9 +76,9 @@ PNR_PIECES := msg ord_cpl_deliver pm fc dll_rx ord_rx_filter ord_ob_arb err ord_
 PNR_fc := onx_fc
 PNR_dll_rx := onx_dll_rx CLOCK=link
 PNR_dll_tx := onx_dll_tx CLOCK=link
-PNR_msg := onx_msg
-# err holds no RAM macro, whose paths the flow's 20 ps hold margin is for
+# err and msg hold no RAM macro, whose paths the flow's 20 ps hold margin is for
 PNR_err := onx_err HOLD_SLACK_MARGIN=0
+PNR_msg := onx_msg HOLD_SLACK_MARGIN=0
 PNR_pm := onx_pm
 PNR_ord_ob_arb := onx_ord_ob_arb
 PNR_ord_cpl_deliver := onx_ord_cpl_deliver
@@ -93,10 +93,11 @@ PNR_cpl_port := onx_cpl_port CLOCK=host
 PNR_tag_table := onx_tag_table CLOCK=host NUM_TAGS 32
 PNR_tag_alloc := onx_tag_alloc CLOCK=host NUM_TAGS 32
 # the slot table reaches tag_cpl and tag_timeout through their ports, 5,157 and 2,335 pins, which need a
-# larger die
+# larger die or pins on more layers
 PNR_tag_cpl := onx_tag_cpl CLOCK=host NUM_TAGS 64 CORE_UTILIZATION=24
 PNR_tag_rbeat := onx_tag_rbeat CLOCK=host NUM_TAGS 32
-PNR_tag_timeout := onx_tag_timeout CLOCK=host NUM_TAGS 32 CORE_UTILIZATION=10
+PNR_tag_timeout := onx_tag_timeout CLOCK=host NUM_TAGS 32 CORE_UTILIZATION=30 IO_PLACER_H=M4+M6 \
+  IO_PLACER_V=M5+M7
 PNR_tag_err := onx_tag_err CLOCK=host
 PNR_tag_ram := onx_ram_1r1w CLOCK=host WIDTH 257 DEPTH 256
 PNR_axi_slv_cfg := onx_axi_slv_cfg CLOCK=host
@@ -113,7 +114,7 @@ PNR_axi_slv_merge_b := onx_axi_slv_merge CLOCK=host SOURCES 5 WIDTH 10
 PNR_SPEC = $(PNR_$(PIECE))
 PNR_TOP = $(firstword $(PNR_SPEC))
 PNR_CLOCK = $(patsubst CLOCK=%,%,$(filter CLOCK=%,$(PNR_SPEC)))
-PNR_SETTINGS = $(filter-out CLOCK=%,$(foreach word,$(PNR_SPEC),$(if $(findstring =,$(word)),$(word))))
+PNR_SETTINGS = $(foreach word,$(filter-out CLOCK=%,$(PNR_SPEC)),$(if $(findstring =,$(word)),'$(subst +, ,$(word))'))
 PNR_PARAMS = $(filter-out $(PNR_TOP),$(foreach word,$(PNR_SPEC),$(if $(findstring =,$(word)),,$(word))))
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PIECE)
 PNR_ORFS = env -u MAKEFLAGS -u MAKELEVEL TERM=xterm $(MAKE) --no-print-directory -C $(FLOW_HOME) \
