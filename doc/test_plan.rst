@@ -608,15 +608,28 @@ while both sides are stopped.
 
 ``make pnr`` lays the block out with the OpenROAD flow on ASAP7 from ``syn/config.mk`` and
 ``syn/onx_top.sdc``, the same files ``make synth`` uses. The default build is about 1.1 million cells after
-synthesis, so it is laid out in pieces, each a unit of the block at its default parameters or a reduced
-build of one. A piece over 45,000 cells after synthesis is refused before placement, as ``cpl``,
-``axi_slv`` and ``tag`` are, so those units have no layout. ``make pnr PIECE=name`` runs one piece into ``build/pnr/name``.
+synthesis, so it is laid out in pieces, each a unit of the block at its default parameters or a reduced build
+of one. ``cpl``, ``axi_slv`` and ``tag`` are past 40,000 cells at every size (``tag`` has 114,447 at 32 tags,
+where its small RAMs are built from flops), so they are laid out unit by unit, one piece for each submodule
+but the skid buffers of ``onx_axi_slv``. A piece over 40,000 cells after synthesis is refused before
+placement. ``make pnr`` runs the pieces side by side, as many at once as the cores and memory allow (a piece
+of 30,000 cells takes about 10 GB in detailed routing), each into ``build/pnr/name`` and
+``build/pnr/name.log``, and fails if any piece fails. ``make pnr PIECE="name ..."`` runs some of them.
 
-The pieces are listed below, smallest first, with the cells each has after synthesis and the figures of
-its layout (``make pnr``). Slack is the worst of every path group, in picoseconds. The flow repairs hold
-to a margin of 20 ps, which the paths into the RAM macros need at the fast corner. ``err`` holds no RAM
-macro and is repaired to no margin, because its inputs need over 3,300 hold buffers and the margin took
-repair past the flow's buffer limit.
+The glue of the three units laid out by submodule is in no piece: in ``onx_cpl`` the registers that route AXI
+read beats to a port, in ``onx_tag`` the wiring between submodules and an idle flag, and in ``onx_axi_slv``
+the skid buffers in front of its merges, the owed-beat counters and the accept flags. The paths between
+submodules are therefore timed in no layout, only against each piece's port budgets. The reassembly RAM of
+``onx_tag`` is a piece of its own (``tag_ram``). The port and top levels (``onx_port``, ``onx_port_host``,
+``onx_port_link`` and ``onx_top``) are covered by ``make synth`` and ``make sta`` only.
+
+The pieces are listed below with the cells each has after synthesis and the figures of its layout
+(``make pnr``). Slack is the worst of every path group, in picoseconds. The flow repairs hold to a margin of
+20 ps, which the paths into the RAM macros need at the fast corner. ``err`` and ``msg`` hold no RAM macro and
+are repaired to no margin, because their inputs need more hold buffers than the flow allows with the margin
+(over 3,300 in ``err``, and ``msg`` stopped at the limit of 360 buffers with the margin). Every RAM macro has
+its own clock gates beside it. The pieces laid out before that change are marked (``dll_tx``, which holds two
+macros).
 
 .. list-table::
    :header-rows: 1
@@ -627,19 +640,17 @@ repair past the flow's buffer limit.
      - Cells
      - Layout
    * - ``msg``
-     - ``onx_msg``
+     - ``onx_msg``, hold margin 0
      - 1,206
      - Routed with no DRC violation. WC setup +494.6, WC hold +2.2, BC setup +606.2, BC hold +14.8
    * - ``ord_cpl_deliver``
      - ``onx_ord_cpl_deliver``
-     - 1,775
-     - Routed with no DRC violation (2,637 cells in this run). WC setup +35.7, WC hold +23.2, BC setup +378.9, BC hold +15.9
+     - 2,637
+     - Routed with no DRC violation. WC setup +36.0, WC hold +26.5, BC setup +366.3, BC hold +15.5
    * - ``pm``
      - ``onx_pm``
      - 2,909
-     - Routed with no DRC violation (3,465 cells in this run) and the check passes, with CLKREQ# and WAKE#
-       bounded into their synchronizer and every synchronizer fed from a flop. WC setup +476.8, WC hold
-       +33.4, BC setup +596.5, BC hold +13.3
+     - Routed with no DRC violation (3,465 cells in this run) and the check passes, with CLKREQ# and WAKE# bounded into their synchronizer and every synchronizer fed from a flop. WC setup +476.8, WC hold +33.4, BC setup +596.5, BC hold +13.3
    * - ``fc``
      - ``onx_fc``
      - 4,987
@@ -667,13 +678,11 @@ repair past the flow's buffer limit.
    * - ``ord_ob_queue``
      - ``onx_ord_ob_queue``
      - 28,066
-     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 6,685 buffers with
-       -290.3 ps left at the write data pins of the RAM macros
+     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 6,630 buffers with -267.3 ps left at the write data pins of the RAM macros (-290.3 ps with a gate per macro row)
    * - ``ord_ib_queue``
      - ``onx_ord_ib_queue``
      - 27,912
-     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 6,862 buffers with
-       -322.1 ps left at the write data pins of the RAM macros, which the piece's inputs feed directly
+     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 6,757 buffers with -362.4 ps left at the write data pins of the RAM macros (-322.1 ps with a gate per macro row)
    * - ``axi_mst``
      - ``onx_axi_mst``
      - 29,014
@@ -681,23 +690,96 @@ repair past the flow's buffer limit.
    * - ``dll_tx``
      - ``onx_dll_tx``, link clock
      - 30,733
-     - Routed with no DRC violation (30,656 cells in this run). WC setup +248.3, WC hold +71.8, BC setup +519.5, BC hold +16.5
-   * - ``cpl``
-     - ``onx_cpl``
-     - 63,523
-     - Refused before placement, over 45,000 cells
+     - Laid out before the macro gate change. Routed with no DRC violation (30,656 cells in this run). WC setup +248.3, WC hold +71.8, BC setup +519.5, BC hold +16.5
    * - ``regs``
      - ``onx_regs``
      - 16,296
      - Routed with no DRC violation. WC setup +182.1, WC hold +53.5, BC setup +457.5, BC hold +18.9
-   * - ``axi_slv``
-     - ``onx_axi_slv``
-     - 90,184
-     - Refused before placement, over 45,000 cells
-   * - ``tag``
-     - ``onx_tag``, ``NUM_TAGS`` 32
-     - 114,447
-     - Refused before placement, over 45,000 cells
+   * - ``tag_ram``
+     - ``onx_ram_1r1w`` (of ``tag``), 257 bits by 256
+     - 1,440
+     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 709 buffers with -277.1 ps left at the read address pins of the macros, which the piece's inputs feed directly
+   * - ``cpl_port``
+     - ``onx_cpl_port`` (of ``cpl``)
+     - 31,118
+     - Not finished: the run was still in detailed routing when these figures were taken. Its first run was stopped in detailed routing when the machine ran out of memory with three pieces routing at once
+   * - ``tag_table``
+     - ``onx_tag_table`` (of ``tag``), ``NUM_TAGS`` 32
+     - 16,295
+     - Routed with no DRC violation. WC setup +588.2, WC hold +47.6, BC setup +966.6, BC hold +18.0
+   * - ``tag_alloc``
+     - ``onx_tag_alloc`` (of ``tag``), ``NUM_TAGS`` 32
+     - 4,937
+     - Routed with no DRC violation. WC setup +83.1, WC hold +31.7, BC setup +414.4, BC hold +18.4
+   * - ``tag_cpl``
+     - ``onx_tag_cpl`` (of ``tag``), ``NUM_TAGS`` 64, 24% utilization
+     - 22,987
+     - Stopped in clock tree synthesis: hold repair reached the flow's buffer limit at 5,903 buffers with -41.1 ps left at the write data pins of the slot information RAM macros, which the piece's inputs feed directly. At 32 tags this RAM and the retry FIFO are flops and the piece has 48,966 cells
+   * - ``tag_rbeat``
+     - ``onx_tag_rbeat`` (of ``tag``), ``NUM_TAGS`` 32
+     - 33,399
+     - Not finished: the run was still in detailed routing when these figures were taken. Its first run was stopped in detailed routing when the machine ran out of memory with three pieces routing at once, and so was its second
+   * - ``tag_timeout``
+     - ``onx_tag_timeout`` (of ``tag``), ``NUM_TAGS`` 32, 10% utilization
+     - 2,910
+     - Routed with no DRC violation, with pins on M4 to M7. WC setup +16.5, WC hold +55.1, BC setup +383.3, BC hold +20.9. With pins on M4 and M5 alone, at 10% utilization, it failed WC setup by 13.4 ps on a path from the slot table's release fields through the scan to an output
+   * - ``tag_err``
+     - ``onx_tag_err`` (of ``tag``)
+     - 2,626
+     - Routed with no DRC violation. WC setup +480.9, WC hold +28.1, BC setup +892.6, BC hold +31.6
+   * - ``axi_slv_cfg``
+     - ``onx_axi_slv_cfg`` (of ``axi_slv``)
+     - 10,111
+     - Routed with no DRC violation. WC setup +340.9, WC hold +38.8, BC setup +848.6, BC hold +40.5
+   * - ``axi_slv_decode``
+     - ``onx_axi_slv_decode`` (of ``axi_slv``), one of two
+     - 5,409
+     - Routed with no DRC violation. WC setup +581.9, WC hold +29.9, BC setup +645.5, BC hold +18.5
+   * - ``axi_slv_track``
+     - ``onx_axi_slv_id_track`` (of ``axi_slv``), one of two
+     - 17,593
+     - Not finished: the run was still in detailed routing when these figures were taken. Its first run was stopped in detailed routing when the machine ran out of memory with three pieces routing at once
+   * - ``axi_slv_rd_path``
+     - ``onx_axi_slv_rd_path`` (of ``axi_slv``)
+     - 5,297
+     - Routed with no DRC violation. WC setup +27.0, WC hold +30.6, BC setup +392.2, BC hold +28.2
+   * - ``axi_slv_wr_disp``
+     - ``onx_axi_slv_wr_disp`` (of ``axi_slv``)
+     - 3,533
+     - Routed with no DRC violation. WC setup +45.0, WC hold +28.0, BC setup +391.0, BC hold +30.3
+   * - ``axi_slv_wr_data``
+     - ``onx_axi_slv_wr_data`` (of ``axi_slv``)
+     - 13,983
+     - Routed with no DRC violation. WC setup +114.3, WC hold +42.0, BC setup +412.1, BC hold +18.8
+   * - ``axi_slv_root``
+     - ``onx_axi_slv_root`` (of ``axi_slv``)
+     - 2,831
+     - Routed with no DRC violation. WC setup +623.9, WC hold +27.0, BC setup +965.1, BC hold +21.3
+   * - ``axi_slv_err``
+     - ``onx_axi_slv_err`` (of ``axi_slv``)
+     - 981
+     - Routed with no DRC violation. WC setup +496.7, WC hold +29.1, BC setup +918.3, BC hold +29.6
+   * - ``axi_slv_merge_req``
+     - ``onx_axi_slv_merge`` (of ``axi_slv``), 2 sources of 148 bits, one of two
+     - 1,550
+     - Routed with no DRC violation. WC setup +345.3, WC hold +24.2, BC setup +531.0, BC hold +37.0
+   * - ``axi_slv_merge_r``
+     - ``onx_axi_slv_merge`` (of ``axi_slv``), 4 sources of 267 bits
+     - 5,488
+     - Routed with no DRC violation. WC setup +190.2, WC hold +31.8, BC setup +465.7, BC hold +19.3
+   * - ``axi_slv_merge_b``
+     - ``onx_axi_slv_merge`` (of ``axi_slv``), 5 sources of 10 bits
+     - 243
+     - Routed with no DRC violation. WC setup +236.5, WC hold +30.0, BC setup +491.9, BC hold +25.8
+
+The queues, the completion intake and the reassembly RAM fail for one cause. Their inputs feed the pins of RAM
+macros, and of RAMs built from flops, with no register between. An input is launched at the ideal clock edge
+plus its minimum delay of 5% of the period, while the RAMs are clocked through the piece's own propagated
+tree, about 200 ps deep at the fast corner, and the macros hold for 50 ps. In ``ord_ib_queue`` 1,356 macro
+pins need 201 ps more delay on average and 3,184 flop inputs 142 ps, nearly all on paths from input ports, far
+more than hold repair can insert. Inside the block those inputs come from flops on the same tree. Trees built
+with level balancing, larger sink clusters or no clustering left the need the same (worst hold -413 to -430 ps
+before repair in every case).
 
 The SDC finds the clocks of a piece by port name (``aclk_i``, ``link_clk_i`` and ``link_gclk_i``,
 ``aon_clk_i``). A unit whose clock port is a plain ``clk_i`` gets its domain from ``ONX_CLOCK_DOMAIN``,

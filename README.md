@@ -69,7 +69,7 @@ microarchitecture is in `doc/architecture.rst`, the plan review in `doc/design_r
 | `make model` | rumur model checks of the data link layer, outside CI |
 | `make synth`, `make sta` | ASAP7 synthesis with the OpenROAD flow in `FLOW_HOME` and OpenSTA timing at the slow corner, outside CI |
 | `make activity TEST="module [test]" [WINDOW=1]`, `make power ACTIVITY=file.saif` | A top-level test's switching activity as SAIF (with `WINDOW=1`, only between the test's window marks, as the difference of two identical runs stopped at each mark), and OpenSTA power of the synthesized netlist with it, outside CI |
-| `make pnr [PIECE=name]` | Layout of the block in pieces with the stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/onx_top.sdc`, each piece checked by `syn/pnr_check.py` (every net routed, no DRC violation, no negative setup or hold slack at WC and BC, min and max delays on every port, a reason on every exception), outside CI. The pieces and sizes are listed in the test plan |
+| `make pnr [PIECE="name ..."]` | Layout of the block in pieces with the stock OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/onx_top.sdc`, each piece checked by `syn/pnr_check.py` (every net routed, no DRC violation, no negative setup or hold slack at WC and BC, min and max delays on every port, a reason on every exception), outside CI. Pieces run side by side as the cores and memory allow, each into `build/pnr/name.log`, and the run fails if any piece fails. The pieces and sizes are listed in the test plan |
 | `make gatesim` | Gate-level simulation of a reduced build (one port, 32 tags, a 2 KiB replay buffer and MPS 128, from `GATE_PARAMS`) in Icarus with the ASAP7 cell models, outside CI. The netlist is synthesized as by `make synth`, with the parameters passed as `SYNTH_PARAMS`, when it is missing from `BUILD/gatesim`. One test releases the resets from X and fails on any unknown control output. The other brings up port 0 and makes an MMIO write and reads to the endpoint model, failing on any unknown control output or read byte. It runs once from X, an expected failure (see Known issues), and once with the flops that have no reset starting at random values, as in the RTL tests |
 
 The top-level suites run on the default build. Three more builds, with the default, take every parameter to
@@ -101,13 +101,13 @@ differs between them.
 | Power in the L1.2 residency test against full traffic (OpenSTA report_power, slow corner) | at most 3% | 56.9 mW against 79.2 mW, 72% (missed, measured on an earlier netlist without the host-clock gates and with inbound writes alone as full traffic) | `make activity`, `make power` |
 | Response bound after a containment trigger, worst case over the containment tests | at most 2,000 host cycles | 1,067 cycles, with 896 owed R beats and 896 owed W beats (the most the block accepts). The same-ID case waits for the other target first (see Known issues) | `make test` (`dv/top` test_contain) |
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +367.7 ps (29 logic levels), +172.1 ps (33 levels), +13,775.2 ps, on the RTL before the release refusal | `make synth sta` |
-| Cells and area of the default build | none | 1,119,733 cells, 181,769 µm² including the RAM macros, on the RTL before the release refusal | `make synth` |
-| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 12 of 17 pieces close: `msg`, `ord_cpl_deliver`, `dll_rx`, and on the current RTL `fc`, `ord_rx_filter`, `ord_ob_arb`, `pm`, `dll_tx` (30,656 cells), `regs`, `err` (15,424 cells, in 15 minutes), `ord_ib_dispatch` (18,536 cells, in 17 minutes) and `axi_mst` (29,014 cells, in 42 minutes). `cpl`, `axi_slv` and `tag` are refused for size (63,523, 90,184 and 114,447 cells), `ord_ib_queue` and `ord_ob_queue` stopped in clock tree synthesis on hold | `make pnr` |
+| Cells and area of the default build | none | 1,120,394 cells, 182,020 µm² including the RAM macros | `make synth` |
+| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 26 of 33 pieces close (figures in the test plan). `ord_ib_queue`, `ord_ob_queue`, `tag_cpl` and `tag_ram` stop in clock tree synthesis at the flow's hold buffer limit with -362.4, -267.3, -41.1 and -277.1 ps left (missed), and `cpl_port`, `axi_slv_track` and `tag_rbeat` did not finish | `make pnr` |
 | Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (295 cases passed, 1 expected failure) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
 | Mutants (deliberate test bugs in `dv/mutants/mutants.tsv`) | every one killed, proved equivalent or waived (at most two) | 42 rows: 30 killed in one `make mutants` of the two-core CI run below, 4 proved equivalent with eqy (M19, M25, M34 and M40, with `MUTANT_EQY=1`, on the current RTL of their modules), M13 and M27 waived, and the lines of M07, M11, M14, M22, M28 and M36 rewritten by later changes (36 live rows) | `make mutants` |
-| `.ci/run` from a clean clone with an empty HOME on two cores of an otherwise idle machine (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 48.5 minutes: setup 15 s, lint 28 s, elab 153 s, coverage 2,264 s (30.5 minutes of cases after the model builds), formal 89 s, mutants 362 s, with `make sta` of the full build running on the other cores for the first 32 minutes | `make ci` |
+| `.ci/run` from a clean clone with an empty HOME on two cores (`taskset -c 0,1 bash .ci/run`) | at most 60 minutes | 79.0 minutes on the current RTL, beside four to six layouts on the other cores: setup 19 s, lint 31 s, elab 172 s, coverage 3,758 s, formal 220 s, mutants 542 s. On an otherwise idle machine it took 48.5 minutes at the previous RTL, which differs only in the ASAP7 RAM macro wrappers that a single unit test builds | `make ci` |
 
 The activity of the power figures now comes from each test's own steady window (`make activity WINDOW=1`):
 20 µs of L1.2 residency in `tb_pm_residency`, and 10 µs of `tb_power` test_full_traffic, which runs inbound
@@ -130,35 +130,44 @@ Targets and features not met or not built:
   measurement, on a netlist with the host-clock gates and over the activity windows described above, was
   not made, because `make power` was not run on the new netlist, so there is no breakdown by macro and cell
   leakage, internal, switching and clock-network power either.
-- Timing after placement is known for 12 of the 17 pieces of `make pnr` (listed in the test plan with their
-  figures), which close at both corners. The latest RTL change, the refusal after a containment release,
-  is in `onx_port_host`, `onx_port`, `onx_top` and the AXI slave, none of which is in a closed piece, so
-  those layouts stand for the current RTL. `cpl`, `axi_slv` and `tag` are refused for size (see below).
-  `ord_ib_queue` and `ord_ob_queue` stopped in clock tree synthesis at their first attempt: hold repair
-  reached the flow's buffer limit at 6,862 and 6,685 buffers with -322.1 and -290.3 ps left at the write data
-  pins of their RAM macros. In `ord_ib_queue` the piece's inputs feed those pins directly, so much of that
-  need is likely the skew of a unit laid out alone (see below), but this was not traced further. `msg`,
-  `ord_cpl_deliver` and `dll_rx` were laid out on an earlier RTL. The pieces laid out before the SDC gained
-  its cross-clock endpoint and synchronizer input checks (every closed piece but `pm`, `err`,
-  `ord_ib_dispatch` and `axi_mst`) were read again with the SDC of that time in OpenSTA on their synthesized
-  netlists, without error. That check wrongly stopped on the write pins of two-clock RAM macros, which none of
-  the closed pieces holds (it stopped `ord_ib_queue`), and now gives those pins their write clock's domain.
+- `make pnr` fails. `ord_ib_queue`, `ord_ob_queue`, `tag_cpl` and `tag_ram` stop in clock tree synthesis,
+  where hold repair reaches the flow's buffer limit with -362.4, -267.3, -41.1 and -277.1 ps left at the pins
+  of their RAM macros. Their inputs feed RAM pins with no register between, and a piece launches its inputs at
+  the ideal clock edge plus 5% of the period while its RAMs are clocked through the piece's own tree, about
+  200 ps deep at the fast corner (the test plan gives the measured need). Two attempts were made on the
+  queues: a clock gate per macro in place of one per row of macros, which took up to 200 ps off the macros'
+  clock but left the queues at -362.4 and -267.3 ps (-322.1 and -290.3 ps before), and clock trees built with
+  level balancing, larger sink clusters or no clustering, which left the need the same. Registering the queue
+  inputs was not tried: in `ord_ib_queue` the flops that input ports feed today already need 142 ps of hold
+  delay on average, and registers on its 929 input bits would need the same. Referencing the inputs' minimum
+  delay to the piece's own clock tree would ease the port delay and was not done. `cpl_port`, `axi_slv_track`
+  and `tag_rbeat` were still in detailed routing when these figures were taken, after a first run that the
+  machine stopped for memory with three pieces routing at once, so their layout is not known.
+- Layouts not run again after the last change: `dll_tx` was laid out before the clock gate per macro and holds
+  two macros. `pm`, `fc`, `ord_rx_filter`, `ord_ob_arb`, `err`, `ord_ib_dispatch`, `axi_mst` and `regs` hold
+  no macro, and their RTL has not changed since their layouts. The pieces laid out before the SDC gained its
+  cross-clock endpoint and synchronizer input checks (`dll_tx`, `fc`, `ord_rx_filter`, `ord_ob_arb` and
+  `regs`) were read again with the SDC of that time in OpenSTA on their synthesized netlists, without error.
+- No piece holds the glue of the three units laid out by submodule (the beat routing registers of `onx_cpl`,
+  the wiring and idle flag of `onx_tag`, and the skid buffers, owed-beat counters and accept flags of
+  `onx_axi_slv`) or the port and top levels, which only `make synth` and `make sta` cover. Paths between
+  submodules are timed in no layout, only against the 30% port budgets of each piece.
 - The slack figures above are before placement, from `make synth sta` on the RTL before the release
   refusal, which adds a gate or two per port between the containment state and the AXI slave. The worst
   AXI-clock path is 33 levels from the tracker's timeout scan into the slot table's release fields, and the
   worst link-clock path 29 levels from the link power state into a read gate of the completion data RAM.
-  `make synth` took 95 minutes on one core, 50 in Yosys (70% of that in ABC) and 44 while the flow read the
-  SDC, whose crossing checks walk the netlist, and `make sta` read it for as long again. Those checks passed
-  on the full build. The unbuffered reset nets show slew violations before placement.
+  `make sta` was not run on the current netlist. `make synth` of the current RTL took 157 minutes beside
+  the layouts, 110 in Yosys and 44 while the flow read the SDC, whose crossing checks walk the netlist and
+  passed on the full build (312 synchronizers, 12 configuration and 2 word crossings and 10 two-clock RAMs
+  built from flops bounded). The unbuffered reset nets show slew violations before placement.
 - A unit laid out alone launches its inputs 5% of a period after the ideal clock edge, while its
   capturing flops sit behind the unit's own propagated tree, so most of the hold repair on its inputs is
   skew that the top's shared tree does not have. `err` needs over 3,300 hold buffers for it and is repaired
-  to no hold margin, where the other pieces keep 20 ps. Its first layout stopped at the flow's buffer limit
+  to no hold margin, where the other pieces keep 20 ps, and so is `msg`, which stopped at the flow's
+  buffer limit of 360 hold buffers with the margin. Its first layout stopped at the flow's buffer limit
   with the margin, and its second failed BC hold by 6.8 ps on a path into a synchronizer, which the SDC now
   leaves without a hold check. The pieces closed before that change were checked with the hold check on
   those paths.
-- `cpl`, `axi_slv` and `tag` (at 32 tags) are over the 45,000 cells a piece may have, so these units have
-  no layout. Laying them out needs pieces made of their submodules.
 - From X, the MMIO test on the gate-level netlist is kept as an expected failure of `make gatesim`. The
   AXI slave's decode stages and the RAM macro wrappers' read flag, which let X reach the posted-write
   reservation counter, are now reset, but the reduced build was not synthesized again from the current RTL,
