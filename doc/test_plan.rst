@@ -718,7 +718,7 @@ macros).
    * - ``tag_rbeat``
      - ``onx_tag_rbeat`` (of ``tag``), ``NUM_TAGS`` 32
      - 33,399
-     - Not finished: the run was still in detailed routing when these figures were taken. Its first run was stopped in detailed routing when the machine ran out of memory with three pieces routing at once, and so was its second
+     - Not laid out: detailed routing was stopped twice when the machine ran out of memory with three pieces routing at once
    * - ``tag_timeout``
      - ``onx_tag_timeout`` (of ``tag``), ``NUM_TAGS`` 32, 10% utilization
      - 2,910
@@ -738,7 +738,7 @@ macros).
    * - ``axi_slv_track``
      - ``onx_axi_slv_id_track`` (of ``axi_slv``), one of two
      - 17,593
-     - Not finished: the run was still in detailed routing when these figures were taken. Its first run was stopped in detailed routing when the machine ran out of memory with three pieces routing at once
+     - Routed with no DRC violation but fails WC setup by 106.7 ps on a path from an input to an output (``check_id_i`` to ``blocked_o``), a lookup of the 256-entry ID table within the 40% of the period that the port budgets leave. WC hold +62.2, BC setup +288.7, BC hold +26.5
    * - ``axi_slv_rd_path``
      - ``onx_axi_slv_rd_path`` (of ``axi_slv``)
      - 5,297

@@ -102,7 +102,7 @@ differs between them.
 | Response bound after a containment trigger, worst case over the containment tests | at most 2,000 host cycles | 1,067 cycles, with 896 owed R beats and 896 owed W beats (the most the block accepts). The same-ID case waits for the other target first (see Known issues) | `make test` (`dv/top` test_contain) |
 | Worst setup slack at the slow corner before placement: link clock, AXI clock, always-on clock | at least 0 | +367.7 ps (29 logic levels), +172.1 ps (33 levels), +13,775.2 ps, on the RTL before the release refusal | `make synth sta` |
 | Cells and area of the default build | none | 1,120,394 cells, 182,020 µm² including the RAM macros | `make synth` |
-| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 26 of 33 pieces close (figures in the test plan). `ord_ib_queue`, `ord_ob_queue`, `tag_cpl` and `tag_ram` stop in clock tree synthesis at the flow's hold buffer limit with -362.4, -267.3, -41.1 and -277.1 ps left (missed), and `cpl_port`, `axi_slv_track` and `tag_rbeat` did not finish | `make pnr` |
+| Layout pieces routed with no DRC violation and no negative slack at WC and BC | every piece | 26 of 33 pieces close (figures in the test plan). `ord_ib_queue`, `ord_ob_queue`, `tag_cpl` and `tag_ram` stop in clock tree synthesis at the flow's hold buffer limit with -362.4, -267.3, -41.1 and -277.1 ps left, and `axi_slv_track` misses WC setup by 106.7 ps (missed), and `cpl_port` and `tag_rbeat` did not finish | `make pnr` |
 | Line and branch coverage of the RTL (source lines whose points are all covered), and test plan cover points | at least 90% each, every cover point hit | 99.6% of line source lines and 98.7% of branch source lines (99.6% and 99.0% of points), 15 of 15 cover points, over the coverage stage of the two-core CI run below (295 cases passed, 1 expected failure) | `make coverage` |
 | Model checks | finish within 5 minutes with no error | message model 4,036,168 states in 137 s, pipeline model with one nullified TLP 346,235 states in 66 s (two checker threads), not rerun on the current RTL | `make model` |
 | Formal proofs | none | 8 of 8 pass: FIFO order and progress, transmit credit, outbound order and the L1 entry rule unbounded; tag slot ownership bounded at 12 cycles, asynchronous FIFO at 40 global steps, containment answer at 22 cycles and data link delivery at 20 cycles | `make formal` |
@@ -140,9 +140,13 @@ Targets and features not met or not built:
   level balancing, larger sink clusters or no clustering, which left the need the same. Registering the queue
   inputs was not tried: in `ord_ib_queue` the flops that input ports feed today already need 142 ps of hold
   delay on average, and registers on its 929 input bits would need the same. Referencing the inputs' minimum
-  delay to the piece's own clock tree would ease the port delay and was not done. `cpl_port`, `axi_slv_track`
-  and `tag_rbeat` were still in detailed routing when these figures were taken, after a first run that the
-  machine stopped for memory with three pieces routing at once, so their layout is not known.
+  delay to the piece's own clock tree would ease the port delay and was not done. `axi_slv_track` routes with
+  no DRC violation but misses WC setup by 106.7 ps on a path from an input to an output (`check_id_i` to
+  `blocked_o`), a lookup of its 256-entry ID table that the 30% input and 30% output budgets leave 40% of the
+  period for. The path was not traced in the full build's timing, and no register was added to close the
+  piece. `cpl_port` was still in detailed routing when these figures were taken, after a first run that
+  the machine stopped for memory with three pieces routing at once, and the detailed routing of `tag_rbeat`
+  was stopped for memory twice, so neither layout is known.
 - Layouts not run again after the last change: `dll_tx` was laid out before the clock gate per macro and holds
   two macros. `pm`, `fc`, `ord_rx_filter`, `ord_ob_arb`, `err`, `ord_ib_dispatch`, `axi_mst` and `regs` hold
   no macro, and their RTL has not changed since their layouts. The pieces laid out before the SDC gained its
