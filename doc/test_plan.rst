@@ -720,9 +720,9 @@ macros).
      - 33,399
      - Not laid out: detailed routing was stopped twice when the machine ran out of memory with three pieces routing at once
    * - ``tag_timeout``
-     - ``onx_tag_timeout`` (of ``tag``), ``NUM_TAGS`` 32, 10% utilization
+     - ``onx_tag_timeout`` (of ``tag``), ``NUM_TAGS`` 32, 30% utilization, pins on M4 to M7
      - 2,910
-     - Routed with no DRC violation, with pins on M4 to M7. WC setup +16.5, WC hold +55.1, BC setup +383.3, BC hold +20.9. With pins on M4 and M5 alone, at 10% utilization, it failed WC setup by 13.4 ps on a path from the slot table's release fields through the scan to an output
+     - Routed with no DRC violation. WC setup +16.5, WC hold +55.1, BC setup +383.3, BC hold +20.9
    * - ``tag_err``
      - ``onx_tag_err`` (of ``tag``)
      - 2,626
