@@ -66,7 +66,19 @@ with the ECAM range and with the bus numbers of every port. The second picks the
 classifies the ECAM access and routes the request to a port, the root-bus target or the error responder.
 The third adds the 64-bit window offset. A dispatch stage then checks port readiness, space at the
 destination, and a table per channel that holds the outstanding count and owning target of each ID. A
-request whose ID is still owed by another target waits there.
+read whose ID is still owed by another target waits there.
+
+The AW pipeline decodes a copy of the AW on the channel without accepting it, one AW at a time, and the
+channel handshake follows a cycle after the AW leaves dispatch. Everything a write can wait for at
+dispatch (posted space, one of the port's four configuration write slots, a root-bus slot, the ID) is
+therefore waited for before the AW is accepted, and its space is reserved as it goes. The cost is one AW
+every six host cycles. A write whose ID is owed by another target is not made to wait when it has at most
+four beats or goes to the error responder. It goes to a one-entry park beside the W stage, which takes
+its beats as they come (an error write's are dropped), so the writes behind it keep the W channel moving.
+When the ID has drained, the dispatcher claims the ID for the parked write in the table and the W stage
+replays it between two bursts, as if its beats came again. While a write is parked, an AW of the same
+ID, another contested AW, or an AW to the parked write's own queue waits at dispatch, so each queue keeps
+its order.
 
 Reads go to a four-entry queue per port, whose splitter issues one MRRS-aligned request a cycle to the port's
 ``onx_tag``. A configuration write to the port waits for the last request of a read in progress, so each
@@ -87,7 +99,9 @@ the ID's response order.
      - Cycles
    * - AR accepted to the request at ``onx_tag``
      - 6
-   * - AW accepted to the first posted data word (W present), header one cycle after the last word
+   * - AW offered to its acceptance
+     - 5
+   * - AW offered to the first posted data word (W present), header one cycle after the last word
      - 6
    * - R from ``onx_tag`` to ``s_axi``
      - 2

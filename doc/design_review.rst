@@ -96,10 +96,11 @@ then its case. A row whose test has not landed says so.
        the shared W channel for every port.
      - containment bound violated
      - An AW is accepted only with space reserved for its whole burst, so W never waits on a link. The AXI
-       slave still accepts an AW before the reservation at dispatch, so with the queue full behind
-       withheld credits one further AW can make W wait (listed among the known issues).
-     - ``axi_slv`` test_reservation and test_contain_write. Top level: ``top`` test_contain
-       test_link_down_w_half_starved
+       slave decodes an AW before it accepts it, and a short write held for its ID takes its beats into a
+       park, so W never waits on another target either.
+     - ``axi_slv`` test_reservation, test_contain_write, test_full_queue_holds_aw, test_cfg_write_slots
+       and test_held_posted_write. Top level: ``top`` test_contain test_link_down_w_half_starved, and
+       ``test_contain`` test_held (tb_contain_held test_held_for_posted_space and test_held_for_id)
    * - R11
      - A read to a contained port waited behind the same ID's read on a slow healthy port, and a fair R merge
        gave the contained port a quarter of the channel.

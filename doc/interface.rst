@@ -451,13 +451,19 @@ Ordering and limits
 * Responses with the same ID return in the order the requests were accepted. R bursts of different IDs may
   return in any order, but the beats of one burst are never interleaved with another.
 * An AR or AW whose ID still has responses owed by a different target is held inside the block, and its
-  request is not forwarded to its target until those responses have been given. The block may accept it on
-  the AXI channel before then. The targets are each port, the root-bus configuration space and the error
-  responder.
+  request is not forwarded to its target until those responses have been given. The targets are each port,
+  the root-bus configuration space and the error responder. A held AR may be accepted on the AXI channel
+  before then. A held AW is accepted, and its W beats are taken, when its burst has at most four beats or
+  goes to the error responder and no other AW is held. Otherwise it is accepted once its ID is free.
+* While an AW is held, a later AW of the same ID is not accepted, and neither is a later AW to the same
+  queue: a memory write to the same port, a configuration write to the same port, or a root-bus
+  configuration write.
 * An AR is accepted only while the R beats owed for all accepted reads stay at or below 1,024 after it.
-* An AW is accepted only while the W beats owed for all accepted writes stay at or below 1,024 after it, and
-  only when its port's outbound posted queue has space reserved for the whole burst. The W channel therefore
-  never waits on a link.
+* An AW is accepted only while the W beats owed for all accepted writes stay at or below 1,024 after it, only
+  when its port's outbound posted queue has space reserved for the whole burst, and, for a configuration
+  write, only while its port has fewer than four configuration writes whose B has not been given. The
+  block decodes an AW before it accepts it, one AW at a time, so the W beats of an accepted AW never wait on
+  a link or on another target's response. Up to two W beats may be taken before their AW is accepted.
 * At most ``NUM_TAGS`` non-posted requests per port are outstanding on the link, and at most 32 with 5-bit
   tags (see Tags and completion timeout).
 * Error responses have strict priority over normal responses on R and B. A normal B already presented and
@@ -813,7 +819,10 @@ non-posted ones among them get no completion. Bursts already issued on ``m_axi``
 read data is dropped.
 
 Every AXI request to a contained port is answered within 2,000 host cycles of the trigger, provided the
-manager accepts responses and supplies W beats. A link-side trigger counts from the PHY event that causes it
+manager accepts responses and supplies W beats. For a request accepted after the trigger the bound counts
+from its acceptance. An AW on the channel is not yet a request, and it may wait there behind an earlier
+AW that waits for posted space or configuration write slots (see Ordering and limits). While a port
+refuses, its AWs go to the error responder, so a held AW's queue no longer holds them back. A link-side trigger counts from the PHY event that causes it
 (the fall of ``phy_link_up_i``, or the last beat of the TLP). Because AXI returns same-ID responses in order,
 a request whose ID still has a response owed by another target is answered within 2,000 cycles of the later of
 the trigger and that response. A posted write whose last W beat was accepted before the trigger may get OKAY

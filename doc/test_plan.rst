@@ -88,7 +88,10 @@ Unit suites
        whole R bursts and reset in mid-traffic.
    * - ``axi_slv``
      - Windows and ECAM decode, read and write splitting, burst types, sparse strobes, reservation and owed
-       beat limits, same-ID ordering and containment responses, at one and four ports.
+       beat limits, AWs that wait on the channel for posted space or configuration write slots, writes
+       held for their ID (short, long, error, configuration, a second one, and one whose port starts
+       refusing) with random traffic of four IDs, same-ID ordering and containment responses, at one and
+       four ports.
    * - ``dma``, ``dispatch``
      - Inbound bursts and completions at each Max_Payload_Size, RCB splits with read data returned out of
        order, strict write mode, padding of an aborted burst, zero-length reads, UR and CA, and a write
@@ -132,7 +135,8 @@ Top-level suites
        writes, random traffic and the throughput targets.
    * - ``test_contain``
      - Each containment trigger with the response bound, each domain reset alone in mid-traffic, fault
-       floods and four busy ports with one contained.
+       floods, four busy ports with one contained, and the containment of one port while a write to the
+       other waits for posted space or a write waits for its ID, with the W channel watched for a wait.
    * - ``test_pm_top``, ``test_pm_gate``, ``test_pm_residency``
      - ASPM and software-directed L1, L1 substates with LTR, PME_Turn_Off, wake, traffic that starts after
        long idle gaps, and the share of gated flops in L1.2.

@@ -738,7 +738,8 @@ class Scoreboard:
             for other in self.np[port]:
                 if other is chosen:
                     break
-                if other.state != "pending":
+                # a read and a configuration write are unordered
+                if other.state != "pending" or other.request.channel != chosen.request.channel:
                     continue
                 ready = other.request.w_done if other.request.channel == "aw" else other.accepted
                 if ready is not None and ready < chosen.accepted and other.request.expected is not None:

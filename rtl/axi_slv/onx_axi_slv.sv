@@ -140,6 +140,10 @@ module onx_axi_slv
     end
   end
 
+  logic aw_dec_valid;
+  logic aw_dec_ready;
+  dec_req_t aw_dec;
+
   // a burst is taken only while 256 more beats would still fit under the limit
   logic [OWED_W-1:0] owed_r_q;
   logic [OWED_W-1:0] owed_w_q;
@@ -152,8 +156,9 @@ module onx_axi_slv
   logic r_take;
   logic w_beat;
 
+  // an aw owes its beats from the cycle it goes, which its handshake follows
   assign ar_take = s_axi_arvalid_i && s_axi_arready_o;
-  assign aw_take = s_axi_awvalid_i && s_axi_awready_o;
+  assign aw_take = aw_dec_valid && aw_dec_ready;
   assign r_take  = s_axi_rvalid_o && s_axi_rready_i;
 
   always_comb begin
@@ -166,7 +171,7 @@ module onx_axi_slv
     end
     owed_w_d = owed_w_q;
     if (aw_take) begin
-      owed_w_d = owed_w_d + OWED_W'(s_axi_awlen_i) + OWED_W'(1);
+      owed_w_d = owed_w_d + OWED_W'(aw_dec.len) + OWED_W'(1);
     end
     if (w_beat) begin
       owed_w_d = owed_w_d - OWED_W'(1);
@@ -193,9 +198,6 @@ module onx_axi_slv
   logic ar_dec_valid;
   logic ar_dec_ready;
   dec_req_t ar_dec;
-  logic aw_dec_valid;
-  logic aw_dec_ready;
-  dec_req_t aw_dec;
 
   assign ar = '{
           id: s_axi_arid_i,
@@ -232,8 +234,10 @@ module onx_axi_slv
       .out_o            (ar_dec)
   );
 
+  // an aw is accepted only once it goes to its target, with its space reserved
   onx_axi_slv_decode #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS  (NUM_PORTS),
+      .LATE_ACCEPT(1'b1)
   ) u_aw_decode (
       .clk_i            (aclk_i),
       .rst_ni           (aresetn_i),
@@ -258,7 +262,14 @@ module onx_axi_slv
   logic rd_issue;
   target_t wr_check_target;
   logic wr_blocked;
+  logic wr_full;
   logic wr_issue;
+  logic wr_claim;
+  logic [S_AXI_ID_W-1:0] wr_claim_id;
+  target_t wr_claim_target;
+  logic wr_drained;
+  logic rd_full;
+  logic rd_drained;
   target_t r_target;
   target_t b_target;
   logic [R_SOURCE_W-1:0] r_source;
@@ -270,10 +281,15 @@ module onx_axi_slv
       .check_id_i     (ar_dec.id),
       .check_target_i (rd_check_target),
       .blocked_o      (rd_blocked),
+      .full_o         (rd_full),
       .issue_i        (rd_issue),
+      .claim_i        (1'b0),
+      .claim_id_i     ('0),
+      .claim_target_i ('0),
       .retire_i       (r_take && s_axi_rlast_o),
       .retire_id_i    (s_axi_rid_o),
-      .retire_target_i(r_target)
+      .retire_target_i(r_target),
+      .drained_o      (rd_drained)
   );
 
   onx_axi_slv_id_track u_wr_track (
@@ -282,10 +298,15 @@ module onx_axi_slv
       .check_id_i     (aw_dec.id),
       .check_target_i (wr_check_target),
       .blocked_o      (wr_blocked),
+      .full_o         (wr_full),
       .issue_i        (wr_issue),
+      .claim_i        (wr_claim),
+      .claim_id_i     (wr_claim_id),
+      .claim_target_i (wr_claim_target),
       .retire_i       (s_axi_bvalid_o && s_axi_bready_i),
       .retire_id_i    (s_axi_bid_o),
-      .retire_target_i(b_target)
+      .retire_target_i(b_target),
+      .drained_o      (wr_drained)
   );
 
   always_comb begin
@@ -355,6 +376,8 @@ module onx_axi_slv
   logic cfg_order_pop[NUM_PORTS];
   cfg_order_t cfg_order[NUM_PORTS];
   logic root_release;
+  logic park_release;
+  logic park_done;
   logic post_b_valid;
   logic post_b_ready;
   post_b_t post_b;
@@ -389,7 +412,15 @@ module onx_axi_slv
       .root_release_i(root_release),
       .check_target_o(wr_check_target),
       .blocked_i     (wr_blocked),
+      .full_i        (wr_full),
       .issue_o       (wr_issue),
+      .drained_i     (wr_drained),
+      .drained_id_i  (s_axi_bid_o),
+      .claim_o       (wr_claim),
+      .claim_id_o    (wr_claim_id),
+      .claim_target_o(wr_claim_target),
+      .park_release_o(park_release),
+      .park_done_i   (park_done),
       .cmd_valid_o   (cmd_valid),
       .cmd_ready_i   (cmd_ready),
       .cmd_o         (cmd)
@@ -410,6 +441,8 @@ module onx_axi_slv
       .cmd_valid_i      (cmd_valid),
       .cmd_ready_o      (cmd_ready),
       .cmd_i            (cmd),
+      .park_release_i   (park_release),
+      .park_done_o      (park_done),
       .refuse_i         (refuse_i),
       .ob_restart_i     (ob_restart_i),
       .err_okay_i       (err_okay),
@@ -676,7 +709,7 @@ module onx_axi_slv
   // exclusive accesses are performed as normal ones and answered OKAY, which reports failure
   logic unused_inputs;
   always_comb begin
-    unused_inputs = ^{s_axi_awlock_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_awqos_i,
+    unused_inputs = ^{rd_full, rd_drained,s_axi_awlock_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_awqos_i,
                       s_axi_arlock_i, s_axi_arcache_i, s_axi_arprot_i, s_axi_arqos_i,
                       host_cfg_i.ecam_base[ECAM_W-1:0], host_cfg_i.msi_base,
                       host_cfg_i.msi_limit, host_cfg_i.msi_enable, host_cfg_i.aclk_per_us};

@@ -4,7 +4,9 @@ module onx_axi_slv_decode
   import onx_pkg::*;
   import onx_axi_slv_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 2
+    parameter int unsigned NUM_PORTS   = 2,
+    // accept a request only when the consumer takes it from the last stage
+    parameter bit          LATE_ACCEPT = 1'b0
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -43,14 +45,41 @@ module onx_axi_slv_decode
   dec_req_t out_q;
 
   // input register
-  assign ax_ready_o = skid_ready && accept_i;
+  logic capture;
+
+  if (LATE_ACCEPT) begin : gen_late
+    // The request stays on the channel until the consumer takes it, so one request at a time is
+    // decoded from a copy and the channel handshake follows a cycle after the take.
+    logic ready_q;
+    logic busy;
+
+    assign busy = in_valid || cmp_valid_q || route_valid_q || out_valid_q || ready_q;
+    assign capture = ax_valid_i && accept_i && !busy;
+    assign ax_ready_o = ready_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= out_valid_q && out_ready_i;
+      end
+    end
+
+    logic unused_skid_ready;
+    assign unused_skid_ready = skid_ready;
+
+    `ONX_ASSERT(late_held_a, clk_i, rst_ni, ready_q |-> ax_valid_i)
+  end else begin : gen_early
+    assign capture = ax_valid_i && accept_i;
+    assign ax_ready_o = skid_ready && accept_i;
+  end
 
   onx_skid #(
       .WIDTH($bits(ax_req_t))
   ) u_in_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ax_valid_i && accept_i),
+      .in_valid_i (capture),
       .in_ready_o (skid_ready),
       .in_data_i  (ax_i),
       .out_valid_o(in_valid),
@@ -193,6 +222,7 @@ module onx_axi_slv_decode
     out_d.byte_count = route_q.byte_count;
     out_d.words = route_q.words;
     out_d.cfg_be = route_q.cfg_be;
+    out_d.park = 1'b0;
     if (route_q.route == ROUTE_MEM) begin
       out_d.addr = {
         PCIE_PAGE_W'(route_q.addr[AXI_ADDR_W-1:PAGE_W]) + route_q.delta, route_q.addr[PAGE_W-1:0]

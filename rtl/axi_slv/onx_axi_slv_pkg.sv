@@ -17,6 +17,8 @@ package onx_axi_slv_pkg;
   localparam int unsigned WORD_BYTES = HOST_STRB_W;
   localparam int unsigned WORDS_W = 8;
   localparam int unsigned SPAN_W = PAGE_W + 2;
+  // beats of a write that waits for its id, held beside the w stage
+  localparam int unsigned PARK_BEATS = 4;
 
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_BUS = 3'd5;
@@ -89,7 +91,8 @@ package onx_axi_slv_pkg;
     logic [3:0]              cfg_be;
   } addr_route_t;
 
-  // decoded request, addr holding the pcie address or, for configuration, the ecam offset
+  // decoded request, addr holding the pcie address or, for configuration, the ecam offset, and park
+  // set for a write whose beats are held until its id is free
   typedef struct packed {
     logic [S_AXI_ID_W-1:0]   id;
     logic [7:0]              len;
@@ -105,6 +108,7 @@ package onx_axi_slv_pkg;
     logic [BYTE_COUNT_W-1:0] byte_count;
     logic [WORDS_W-1:0]      words;
     logic [3:0]              cfg_be;
+    logic                    park;
   } dec_req_t;
 
   // root-bus configuration request to the register block

@@ -105,7 +105,7 @@ module onx_axi_slv_split
 
   // the error response and word count are for the write side
   logic unused_head;
-  assign unused_head = ^{head.error_resp, head.byte_count, head.words, head.port};
+  assign unused_head = ^{head.error_resp, head.byte_count, head.words, head.port, head.park};
 
   `ONX_ASSERT(head_route_a, clk_i, rst_ni,
               head_valid |-> head.route inside {ROUTE_MEM, ROUTE_CFG_PORT})

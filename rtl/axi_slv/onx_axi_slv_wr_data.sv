@@ -19,6 +19,8 @@ module onx_axi_slv_wr_data
     input  logic       cmd_valid_i,
     output logic       cmd_ready_o,
     input  dec_req_t   cmd_i,
+    input  logic       park_release_i,
+    output logic       park_done_o,
     input  logic       refuse_i         [NUM_PORTS],
     input  logic       ob_restart_i     [NUM_PORTS],
     input  logic       err_okay_i       [NUM_PORTS],
@@ -49,6 +51,25 @@ module onx_axi_slv_wr_data
 );
 
   localparam int unsigned HDR_W = $bits(ob_burst_t);
+  localparam int unsigned PARK_W = $clog2(PARK_BEATS);
+
+  typedef struct packed {
+    logic [HOST_DATA_W-1:0] data;
+    logic [HOST_STRB_W-1:0] strb;
+  } park_beat_t;
+
+  logic cmd_valid;
+  dec_req_t cmd;
+  logic capture;
+  logic done;
+  logic replay_q;
+  logic replay_start;
+  logic replaying;
+  logic park_full_q;
+  dec_req_t park_cmd_q;
+  park_beat_t park_beat_q[PARK_BEATS];
+  logic skid_valid;
+  w_beat_t skid_beat;
 
   logic skid_ready;
   logic w_valid;
@@ -109,23 +130,72 @@ module onx_axi_slv_wr_data
       .in_valid_i (w_valid_i && accept_i),
       .in_ready_o (skid_ready),
       .in_data_i  (w_i),
-      .out_valid_o(w_valid),
-      .out_ready_i(take),
-      .out_data_o (w)
+      .out_valid_o(skid_valid),
+      .out_ready_i(take && !replaying),
+      .out_data_o (skid_beat)
   );
+
+  // A parked write's beats are taken into the park as they come, so later writes are not held up. Once
+  // its id is free it is replayed from there, between two bursts, as if its beats came again.
+  assign replay_start = park_full_q && park_release_i && !replay_q && (beat_q == '0) &&
+      !hdr_pending_q && !abort_q;
+  assign replaying = replay_q || replay_start;
+  assign cmd_valid = replaying || cmd_valid_i;
+  assign capture = !replaying && cmd_i.park;
+
+  always_comb begin
+    cmd = replaying ? park_cmd_q : cmd_i;
+    w_valid = replaying || skid_valid;
+    w = skid_beat;
+    if (replaying) begin
+      w.data = park_beat_q[beat_q[PARK_W-1:0]].data;
+      w.strb = park_beat_q[beat_q[PARK_W-1:0]].strb;
+      w.last = beat_q == park_cmd_q.len;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q <= 1'b0;
+      park_full_q <= 1'b0;
+      park_cmd_q <= '0;
+    end else begin
+      replay_q <= replaying && !done;
+      if (replaying && done) begin
+        park_full_q <= 1'b0;
+      end
+      if (done && capture) begin
+        park_full_q <= 1'b1;
+        park_cmd_q <= cmd_i;
+        park_cmd_q.park <= 1'b0;
+        // an error write's beats are not kept, so its replay is one empty beat
+        if (cmd_i.route == ROUTE_ERROR) begin
+          park_cmd_q.len <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && capture && (cmd_i.route != ROUTE_ERROR)) begin
+      park_beat_q[beat_q[PARK_W-1:0]] <= '{data: skid_beat.data, strb: skid_beat.strb};
+    end
+  end
+
+  assign park_done_o = done && replaying;
 
   // beat position
   assign first  = beat_q == '0;
-  assign last   = beat_q == cmd_i.len;
-  assign addr   = first ? cmd_i.addr[PAGE_W-1:0] : addr_q;
-  assign mask   = size_mask(cmd_i.size);
-  assign strobe = w.strb & beat_lanes(addr[LANE_W-1:0], cmd_i.size);
+  assign last   = beat_q == cmd.len;
+  assign addr   = first ? cmd.addr[PAGE_W-1:0] : addr_q;
+  assign mask   = size_mask(cmd.size);
+  assign strobe = w.strb & beat_lanes(addr[LANE_W-1:0], cmd.size);
   assign closes = last || ((addr[LANE_W-1:0] | mask[LANE_W-1:0]) == '1);
 
   always_comb begin
     refused = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (cmd_i.port == PORT_W'(p)) begin
+      if (cmd.port == PORT_W'(p)) begin
         refused = refuse_i[p];
       end
     end
@@ -143,11 +213,13 @@ module onx_axi_slv_wr_data
   always_comb begin
     take = 1'b0;
     hdr_push = 1'b0;
-    if (cmd_valid_i) begin
+    if (cmd_valid) begin
       if (hdr_pending_q) begin
         hdr_push = post_in_ready;
+      end else if (capture) begin
+        take = w_valid;
       end else begin
-        unique case (cmd_i.route)
+        unique case (cmd.route)
           ROUTE_MEM: take = w_valid && post_in_ready;
           ROUTE_ERROR: take = w_valid && (!last || err_ready_i);
           default: take = w_valid;
@@ -156,8 +228,9 @@ module onx_axi_slv_wr_data
     end
   end
 
-  assign beat_o = take;
-  assign cmd_ready_o = hdr_push || (take && last && (cmd_i.route != ROUTE_MEM));
+  assign beat_o = take && !replaying;
+  assign done = hdr_push || (take && last && (capture || (cmd.route != ROUTE_MEM)));
+  assign cmd_ready_o = done && !replaying;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,14 +245,14 @@ module onx_axi_slv_wr_data
         addr_q <= (addr | mask) + PAGE_W'(1);
         acc_strb_q <= closes ? '0 : (acc_strb_q | strobe);
       end
-      if (cmd_ready_o) begin
+      if (done) begin
         abort_q <= 1'b0;
-      end else if (cmd_valid_i && (cmd_i.route == ROUTE_MEM)) begin
+      end else if (cmd_valid && !capture && (cmd.route == ROUTE_MEM)) begin
         abort_q <= aborting;
       end
       if (hdr_push) begin
         hdr_pending_q <= 1'b0;
-      end else if (take && last && (cmd_i.route == ROUTE_MEM)) begin
+      end else if (take && last && !capture && (cmd.route == ROUTE_MEM)) begin
         hdr_pending_q <= 1'b1;
       end
     end
@@ -193,18 +266,18 @@ module onx_axi_slv_wr_data
 
   // posted stream: data words, then the burst header
   assign hdr = '{
-          addr: cmd_i.addr,
-          byte_count: cmd_i.byte_count,
-          words: cmd_i.words,
-          ro: cmd_i.ro,
-          ns: cmd_i.ns
+          addr: cmd.addr,
+          byte_count: cmd.byte_count,
+          words: cmd.words,
+          ro: cmd.ro,
+          ns: cmd.ns
       };
 
   always_comb begin
     post_in = '0;
     post_in.drop = aborting;
-    post_in.port = cmd_i.port;
-    post_in.id = cmd_i.id;
+    post_in.port = cmd.port;
+    post_in.id = cmd.id;
     if (hdr_pending_q) begin
       post_in.is_hdr = 1'b1;
       post_in.word.data[HDR_W-1:0] = hdr;
@@ -213,7 +286,7 @@ module onx_axi_slv_wr_data
       post_in.word.data = merged_data;
     end
   end
-  assign post_in_valid = hdr_push || (take && closes && (cmd_i.route == ROUTE_MEM));
+  assign post_in_valid = hdr_push || (take && closes && !capture && (cmd.route == ROUTE_MEM));
 
   onx_skid #(
       .WIDTH($bits(post_entry_t))
@@ -350,21 +423,21 @@ module onx_axi_slv_wr_data
   // configuration writes carry the dword their address selects
   assign lane = addr[LANE_W-1:2];
   assign cfg_data = w.data[DW_W*lane+:DW_W];
-  assign cfg_be = w.strb[4*lane+:4] & cmd_i.cfg_be;
+  assign cfg_be = w.strb[4*lane+:4] & cmd.cfg_be;
 
   tag_req_t cfg_in;
   always_comb begin
     cfg_in = '0;
     cfg_in.kind = REQ_CFG_WRITE;
-    cfg_in.axi_id = cmd_i.id;
+    cfg_in.axi_id = cmd.id;
     cfg_in.first = 1'b1;
     cfg_in.last = 1'b1;
-    cfg_in.axi_size = cmd_i.size;
-    cfg_in.axi_addr_lo = cmd_i.addr[4:0];
-    cfg_in.addr = cmd_i.addr;
+    cfg_in.axi_size = cmd.size;
+    cfg_in.axi_addr_lo = cmd.addr[4:0];
+    cfg_in.addr = cmd.addr;
     cfg_in.byte_count = BYTE_COUNT_W'(4);
     cfg_in.first_be = cfg_be;
-    cfg_in.cfg_type1 = cmd_i.cfg_type1;
+    cfg_in.cfg_type1 = cmd.cfg_type1;
     cfg_in.wdata = cfg_data;
   end
 
@@ -378,9 +451,10 @@ module onx_axi_slv_wr_data
     logic [$clog2(CFG_DEPTH+1)-1:0] unused_count;
     logic [$clog2(CFG_DEPTH+1)-1:0] unused_order_count;
 
-    assign order_push = take && (cmd_i.route == ROUTE_CFG_PORT) && (cmd_i.port == PORT_W'(p));
+    assign order_push = take && !capture && (cmd.route == ROUTE_CFG_PORT) &&
+        (cmd.port == PORT_W'(p));
     assign cfg_push   = order_push && (cfg_be != '0);
-    assign order_in   = '{empty: cfg_be == '0, id: cmd_i.id};
+    assign order_in   = '{empty: cfg_be == '0, id: cmd.id};
 
     onx_fifo #(
         .WIDTH($bits(tag_req_t)),
@@ -423,30 +497,34 @@ module onx_axi_slv_wr_data
     `ONX_ASSERT(order_pop_a, clk_i, rst_ni, cfg_order_pop_i[p] |-> cfg_order_valid_o[p])
   end
 
-  assign root_valid_o = take && (cmd_i.route == ROUTE_CFG_ROOT);
+  assign root_valid_o = take && !capture && (cmd.route == ROUTE_CFG_ROOT);
   assign root_o = '{
           write: 1'b1,
-          device: cmd_i.addr[19:15],
-          func: cmd_i.addr[14:12],
-          dword: cmd_i.addr[11:2],
+          device: cmd.addr[19:15],
+          func: cmd.addr[14:12],
+          dword: cmd.addr[11:2],
           be: cfg_be,
           wdata: cfg_data,
-          id: cmd_i.id
+          id: cmd.id
       };
 
   // error bursts are answered after their last beat is discarded
-  assign err_valid_o = take && last && (cmd_i.route == ROUTE_ERROR);
-  assign err_o = '{id: cmd_i.id, resp: cmd_i.error_resp};
+  assign err_valid_o = take && last && !capture && (cmd.route == ROUTE_ERROR);
+  assign err_o = '{id: cmd.id, resp: cmd.error_resp};
 
   // the page offset of the last byte is used by reads only
   logic unused_cmd;
-  assign unused_cmd = ^{cmd_i.last_byte};
+  assign unused_cmd = ^{cmd.last_byte, cmd.park};
 
   `ONX_ASSUME(w_stable_a, clk_i, rst_ni, w_valid_i && !w_ready_o |=> w_valid_i && $stable(w_i))
   `ONX_ASSUME(w_last_a, clk_i, rst_ni, take |-> w.last == last)
   `ONX_ASSERT(
       cfg_single_a, clk_i, rst_ni,
-      cmd_valid_i && (cmd_i.route inside {ROUTE_CFG_PORT, ROUTE_CFG_ROOT}) |-> cmd_i.len == '0)
+      cmd_valid && (cmd.route inside {ROUTE_CFG_PORT, ROUTE_CFG_ROOT}) |-> cmd.len == '0)
+  `ONX_ASSERT(park_fits_a, clk_i, rst_ni,
+              cmd_valid_i && cmd_i.park && (cmd_i.route != ROUTE_ERROR) |->
+              32'(cmd_i.len) < PARK_BEATS)
+  `ONX_ASSERT(park_empty_a, clk_i, rst_ni, done && capture |-> !park_full_q)
   `ONX_ASSERT(root_reserved_a, clk_i, rst_ni, root_valid_o |-> root_ready_i)
   `ONX_ASSERT(post_port_a, clk_i, rst_ni, post_valid |-> 32'(post.port) < NUM_PORTS)
   `ONX_ASSERT(cancel_dropped_a, clk_i, rst_ni, cancel |-> post_drop && post.is_hdr)

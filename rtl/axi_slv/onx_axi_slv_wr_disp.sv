@@ -26,7 +26,15 @@ module onx_axi_slv_wr_disp
     input  logic           root_release_i,
     output target_t        check_target_o,
     input  logic           blocked_i,
+    input  logic           full_i,
     output logic           issue_o,
+    input  logic           drained_i,
+    input  logic [S_AXI_ID_W-1:0] drained_id_i,
+    output logic           claim_o,
+    output logic [S_AXI_ID_W-1:0] claim_id_o,
+    output target_t        claim_target_o,
+    output logic           park_release_o,
+    input  logic           park_done_i,
     output logic           cmd_valid_o,
     input  logic           cmd_ready_i,
     output dec_req_t       cmd_o
@@ -104,9 +112,72 @@ module onx_axi_slv_wr_disp
     endcase
   end
 
-  assign go = dec_valid_i && space && cmd_ready && !blocked_i;
+  // The request is accepted on the channel only when it goes, so it never waits here with beats owed.
+  // One whose id is owed by another target goes with park set: its beats are held beside the w stage
+  // until the id drains, and a later request to the same queue waits behind it.
+  logic park_busy_q;
+  logic park_wait_q;
+  logic park_released_q;
+  logic [S_AXI_ID_W-1:0] park_id_q;
+  target_t park_target_q;
+  route_e park_route_q;
+  logic [PORT_W-1:0] park_port_q;
+  logic contested;
+  logic same_queue;
+  logic park_fits;
+  logic allowed;
+  logic park_take;
+
+  assign contested = (blocked_i && !full_i) || (park_busy_q && (dec_i.id == park_id_q));
+  assign same_queue = park_busy_q && (route == park_route_q) &&
+      ((route == ROUTE_CFG_ROOT) || ((route inside {ROUTE_MEM, ROUTE_CFG_PORT}) &&
+                                     (dec_i.port == park_port_q)));
+  assign park_fits = (route == ROUTE_ERROR) || (32'(dec_i.len) < PARK_BEATS);
+  assign allowed = !full_i && (contested ? (!park_busy_q && park_fits) : !same_queue);
+
+  assign go = dec_valid_i && space && cmd_ready && allowed;
   assign dec_ready_o = go;
-  assign issue_o = go;
+  assign issue_o = go && !contested;
+  assign park_take = go && contested;
+
+  // parked request
+  assign claim_o = park_busy_q && !park_wait_q && !park_released_q;
+  assign claim_id_o = park_id_q;
+  assign claim_target_o = park_target_q;
+  assign park_release_o = claim_o || park_released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_busy_q <= 1'b0;
+      park_wait_q <= 1'b0;
+      park_released_q <= 1'b0;
+      park_id_q <= '0;
+      park_target_q <= '0;
+      park_route_q <= ROUTE_MEM;
+      park_port_q <= '0;
+    end else begin
+      if (park_take) begin
+        park_busy_q <= 1'b1;
+        park_wait_q <= !(drained_i && (drained_id_i == dec_i.id));
+        park_released_q <= 1'b0;
+        park_id_q <= dec_i.id;
+        park_target_q <= check_target_o;
+        park_route_q <= route;
+        park_port_q <= dec_i.port;
+      end else begin
+        if (drained_i && (drained_id_i == park_id_q)) begin
+          park_wait_q <= 1'b0;
+        end
+        if (claim_o) begin
+          park_released_q <= 1'b1;
+        end
+        if (park_done_i) begin
+          park_busy_q <= 1'b0;
+          park_released_q <= 1'b0;
+        end
+      end
+    end
+  end
 
   // reservations
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,6 +223,7 @@ module onx_axi_slv_wr_disp
     cmd_in = dec_i;
     cmd_in.route = route;
     cmd_in.error_resp = resp;
+    cmd_in.park = contested;
   end
 
   onx_fifo #(
@@ -181,6 +253,8 @@ module onx_axi_slv_wr_disp
     `ONX_ASSERT(cfg_release_a, clk_i, rst_ni, cfg_release_i[p] |-> cfg_pending_q[p] != '0)
     `ONX_ASSERT(cfg_limit_a, clk_i, rst_ni, cfg_pending_q[p] <= CFG_W'(CFG_DEPTH))
   end
+  `ONX_ASSERT(park_done_a, clk_i, rst_ni, park_done_i |-> park_release_o)
+  `ONX_ASSERT(park_single_a, clk_i, rst_ni, park_take |-> !park_busy_q)
   `ONX_ASSERT(root_release_a, clk_i, rst_ni, root_release_i |-> root_pending_q != '0)
   `ONX_ASSERT(root_limit_a, clk_i, rst_ni, root_pending_q <= ROOT_W'(ROOT_DEPTH))
   `ONX_ASSERT(posted_size_a, clk_i, rst_ni,

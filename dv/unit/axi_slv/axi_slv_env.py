@@ -66,6 +66,7 @@ class PostedQueue:
         self.word_log = []
         self.aborts = 0
         self.contained_once = False
+        self.hold_headers = False
 
     def reset(self):
         self.pending = []
@@ -116,7 +117,7 @@ class PostedQueue:
         if self.drain and self.published and self.env.rng.random() < self.drain_prob:
             self.published.popleft()
         self.data_ready = int(self.env.rng.random() < self.ready_prob)
-        self.hdr_ready = int(self.env.rng.random() < self.ready_prob)
+        self.hdr_ready = int(self.env.rng.random() < self.ready_prob and not self.hold_headers)
 
 
 class TagModel:
@@ -128,6 +129,7 @@ class TagModel:
         self.accept_prob = 0.9
         self.delay = (2, 30)
         self.respond = True
+        self.b_allowed = None
         self.gap_prob = 0.1
         self.reset()
 
@@ -218,11 +220,15 @@ class TagModel:
                 self.r_cur = beats.pop(0)
                 if not beats:
                     self.r_jobs.popleft()
-        if self.b_cur is None and self.b_jobs and go:
+        # b_allowed, when set, is how many more configuration write B the model may present
+        withheld = self.b_allowed == 0 and not self.contained()
+        if self.b_cur is None and self.b_jobs and go and not withheld:
             t, b = self.b_jobs[0]
             if env.cycle >= t:
                 self.b_cur = b
                 self.b_jobs.popleft()
+                if self.b_allowed:
+                    self.b_allowed -= 1
         self.req_ready = int(env.rng.random() < self.accept_prob)
 
 
@@ -295,9 +301,13 @@ class Env:
         self.max_owed_w = 0
         self.ar_log = []
         self.aw_log = []
+        self.aw_offered = None
         self.r_log = []
         self.b_log = []
         self.w_count = 0
+        self.w_wait = 0
+        self.w_wait_max = 0
+        self.w_wait_at = None
         self.tag_req_log = []
         self.in_reset = False
         self.reset_checks = 0
@@ -377,6 +387,10 @@ class Env:
         self.host.root_bus = 0
 
     async def start(self):
+        # the harness holds the design in reset until aresetn falls, and the simulator may start
+        # it low, so it is raised first
+        self.dut.aresetn.value = 1
+        await Timer(1, "ns")
         self.dut.aresetn.value = 0
         self.dut.aclk.value = 0
         self.apply_cfg()
@@ -574,6 +588,7 @@ class Env:
         self.r_open = None
         self.owed_r = 0
         self.owed_w = 0
+        self.w_wait = 0
         self._drive_idle()
 
     def _sample_axi(self):
@@ -595,10 +610,15 @@ class Env:
                 f"R beat of id {beat[1]} inside the burst of id {self.r_open}"
             self.r_open = None if beat[2] else beat[1]
             self.answer(self.rd_owed, beat[1], beat[3], beat[2])
+        # the cycle an AW was first offered, which its acceptance may follow by several cycles
+        if int(d.s_axi_awvalid.value) and self.aw_offered is None:
+            self.aw_offered = self.cycle
         if int(d.s_axi_awvalid.value) and int(d.s_axi_awready.value):
             aw = {"id": int(d.s_axi_awid.value), "addr": int(d.s_axi_awaddr.value),
                   "len": int(d.s_axi_awlen.value), "size": int(d.s_axi_awsize.value),
-                  "burst": int(d.s_axi_awburst.value), "cycle": self.cycle}
+                  "burst": int(d.s_axi_awburst.value), "cycle": self.cycle,
+                  "offered": self.aw_offered}
+            self.aw_offered = None
             aw["route"] = ref.decode(self.host, self.ports, self.port_ready, self.n, aw["addr"],
                                      aw["len"] + 1, aw["size"], aw["burst"])
             aw["beats"] = []
@@ -608,17 +628,30 @@ class Env:
             self.owed_w += aw["len"] + 1
         if int(d.s_axi_wvalid.value) and int(d.s_axi_wready.value):
             self.w_queue.append((int(d.s_axi_wdata.value), int(d.s_axi_wstrb.value),
-                                 int(d.s_axi_wlast.value)))
+                                 int(d.s_axi_wlast.value), self.cycle))
             self.owed_w -= 1
             self.w_count += 1
         while self.aw_queue and self.w_queue:
             aw = self.aw_queue[0]
-            wdata, wstrb, wlast = self.w_queue.popleft()
+            wdata, wstrb, wlast, taken = self.w_queue.popleft()
+            if not aw["beats"]:
+                aw["w_first"] = taken
+                aw["w_cycles"] = []
+            aw["w_cycles"].append(taken)
             aw["beats"].append((wdata, wstrb))
             if len(aw["beats"]) == aw["len"] + 1:
                 assert wlast, "wlast missing"
+                aw["w_done"] = taken
                 self.aw_queue.popleft()
                 self.expect_write(aw, aw["beats"])
+        # the longest run of a W beat offered and not taken while an accepted AW owes beats
+        if int(d.s_axi_wvalid.value) and not int(d.s_axi_wready.value) and self.aw_queue:
+            self.w_wait += 1
+            if self.w_wait > self.w_wait_max:
+                self.w_wait_max = self.w_wait
+                self.w_wait_at = self.cycle
+        else:
+            self.w_wait = 0
         if int(d.s_axi_bvalid.value) and int(d.s_axi_bready.value):
             b = (self.cycle, int(d.s_axi_bid.value), int(d.s_axi_bresp.value))
             self.b_log.append(b)

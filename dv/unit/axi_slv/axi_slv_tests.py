@@ -12,10 +12,11 @@ from axi_slv_env import Env, pause_gen, MAX_OWED
 SEED = int(os.environ.get("ONX_SEED", "1"))
 PORTS = int(os.environ.get("ONX_AXI_SLV_PORTS", "4"))
 
-# added latency in aclk cycles, from an accepted AR or AW to the port's request or first posted
-# word, and from a tag R beat to the slave's R beat
+# added latency in aclk cycles, from an accepted AR or an offered AW to the port's request or first
+# posted word, from an offered AW to its acceptance, and from a tag R beat to the slave's R beat
 AR_TO_TAG_REQ = 6
 AW_TO_POSTED_WORD = 6
+AW_TO_ACCEPT = 5
 TAG_R_TO_R = 2
 
 
@@ -808,9 +809,11 @@ async def test_latency(dut):
     await env.write(lo + 0x80, bytes(32))
     aw = env.aw_log[-1]
     word = env.queues[0].word_log[-1]
-    dut._log.info("latency: AR to tag request %d, AW to posted word %d, tag R to R %d",
-                  req - ar["cycle"], word - aw["cycle"], r_cycle - tag_r)
+    dut._log.info("latency: AR to tag request %d, AW to posted word %d, AW to acceptance %d, "
+                  "tag R to R %d", req - ar["cycle"], word - aw["offered"], aw["cycle"] - aw["offered"],
+                  r_cycle - tag_r)
     assert req - ar["cycle"] == AR_TO_TAG_REQ
-    assert word - aw["cycle"] == AW_TO_POSTED_WORD
+    assert word - aw["offered"] == AW_TO_POSTED_WORD
+    assert aw["cycle"] - aw["offered"] == AW_TO_ACCEPT
     assert r_cycle - tag_r == TAG_R_TO_R
     await finish(env)

@@ -14,6 +14,6 @@ SOURCES = ([sim.RTL / "onx_pkg.sv"] + sim.read_filelist(sim.RTL / "lib" / "lib.f
 
 @pytest.mark.parametrize("num_ports", [4, 1])
 def test_axi_slv(num_ports):
-    sim.run("tb_onx_axi_slv", ["axi_slv_tests", "axi_slv_ecam_tests"], SOURCES, None,
-            f"axi_slv_p{num_ports}", parameters={"NUM_PORTS": num_ports}, seed=7,
+    sim.run("tb_onx_axi_slv", ["axi_slv_tests", "axi_slv_ecam_tests", "axi_slv_held_tests"],
+            SOURCES, None, f"axi_slv_p{num_ports}", parameters={"NUM_PORTS": num_ports}, seed=7,
             extra_env={"ONX_AXI_SLV_PORTS": str(num_ports)})
