@@ -37,6 +37,7 @@ CONTAIN = ["test_software", "test_link_down", "test_malformed", "test_malformed_
 RESET = ["test_host_reset", "test_link_reset", "test_aon_reset"]
 FAULTS = ["test_flood_then_link_down", "test_slow_4k_read_while_contained",
           "test_small_completions_inbound_write_held", "test_crs_with_np_credits_withheld"]
+HELD = ["test_held_for_posted_space", "test_held_for_id"]
 
 
 @pytest.mark.parametrize("test", cases(CONTAIN))
@@ -52,6 +53,11 @@ def test_reset(test):
 @pytest.mark.parametrize("test", cases(FAULTS))
 def test_fault(test):
     run("tb_contain_faults", tests=[test])
+
+
+@pytest.mark.parametrize("test", cases(HELD))
+def test_held(test):
+    run("tb_contain_held", tests=[test])
 
 
 @pytest.mark.parametrize("test", cases(["test_three_busy_one_contained"]))
