@@ -71,7 +71,7 @@ gatesim:
 PNR_MAX_CELLS ?= 40000
 PNR_PIECES := msg ord_cpl_deliver pm fc dll_rx ord_rx_filter ord_ob_arb err ord_ib_dispatch ord_ob_queue \
   ord_ib_queue axi_mst dll_tx regs cpl_port tag_table tag_alloc tag_cpl tag_rbeat tag_timeout tag_err tag_ram \
-  axi_slv_cfg axi_slv_decode axi_slv_track axi_slv_rd_path axi_slv_wr_disp axi_slv_wr_data axi_slv_root \
+  axi_slv_cfg axi_slv_decode axi_slv_aw_decode axi_slv_track axi_slv_rd_path axi_slv_wr_disp axi_slv_wr_data axi_slv_root \
   axi_slv_err axi_slv_merge_req axi_slv_merge_r axi_slv_merge_b
 PNR_fc := onx_fc
 PNR_dll_rx := onx_dll_rx CLOCK=link
@@ -102,6 +102,7 @@ PNR_tag_err := onx_tag_err CLOCK=host
 PNR_tag_ram := onx_ram_1r1w CLOCK=host WIDTH 257 DEPTH 256
 PNR_axi_slv_cfg := onx_axi_slv_cfg CLOCK=host
 PNR_axi_slv_decode := onx_axi_slv_decode CLOCK=host
+PNR_axi_slv_aw_decode := onx_axi_slv_decode CLOCK=host LATE_ACCEPT 1
 PNR_axi_slv_track := onx_axi_slv_id_track CLOCK=host
 PNR_axi_slv_rd_path := onx_axi_slv_rd_path CLOCK=host
 PNR_axi_slv_wr_disp := onx_axi_slv_wr_disp CLOCK=host

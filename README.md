@@ -265,13 +265,12 @@ Weaknesses found by tests, proofs or reasoning:
 - The reference model has no notion of a port that refuses after a release, so the release cases with a
   dead or returning link (`tb_release_dead_link`, `tb_release_sweep`, `tb_release_link_disable`) check
   their responses against their own rules from the specification rather than the scoreboard.
-- The AXI slave accepts an AW before it reserves the burst's space in the port's posted queue, at dispatch a
-  few cycles later. With the queue full behind withheld posted credits, a further AW to that port is
-  accepted, two W beats enter the input register and `s_axi_wready_o` then stays low until the space comes
-  or the outbound stall contains the port (seen for about 11,700 host cycles, until the case's own trigger,
-  while setting up `tb_release_link_disable`, which works around it). Later writes to every port wait behind it. The
-  interface specification (Ordering and limits) says such an AW is not accepted and that W never waits on
-  a link, which the design review's row R10 also claims. No case of the suites fails on it.
+- The AXI slave decodes one AW at a time before it accepts it, so the AW channel takes at most one AW every
+  six host cycles. An AW that waits for posted space or a configuration write slot holds every AW behind
+  it on the channel, to any port. With `STALL_LIMIT` 0 and an endpoint that never returns credits, AWs to
+  every port stop until software contains that port. A write held for its ID is parked only when it has at
+  most four beats or goes to the error responder and no other write is parked. A longer one, or a second
+  contested AW, waits on the channel for its ID's responses, and the AWs behind it wait with it.
 - Completions are held at the outbound queue input while the discard outlasts its cause. The hold reaches
   the host side before the completion of any read taken after the data link became active only because
   such a read crosses the inbound queue first, through synchronizers of the same depth. No assertion checks
